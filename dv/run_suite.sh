@@ -1,0 +1,67 @@
+#!/usr/bin/env bash
+# usage: run_suite.sh BUILD_DIR tests.lst...
+set -u
+build=$1
+shift
+logs=$build/logs
+mkdir -p "$logs"
+known=dv/known_issues.lst
+jobs=${JOBS:-$(nproc)}
+
+run_one() {
+  local name=$1 bin=$2
+  shift 2
+  local top exe log
+  log=$logs/$name.log
+  exe=$(ls "$build/$bin"/V* 2>/dev/null | grep -v '\.' | head -1)
+  if [ -z "$exe" ]; then
+    echo "missing binary for build $bin" > "$log"
+    echo "FAIL $name"
+    return
+  fi
+  timeout 600 "$exe" "$@" > "$log" 2>&1
+  local rc=$?
+  if [ $rc -eq 0 ] && [ "$(grep -v '^- ' "$log" | grep -c '^TEST PASSED')" -ge 1 ] \
+    && ! grep -q 'TEST FAILED' "$log"; then
+    echo "PASS $name"
+  else
+    echo "FAIL $name (exit $rc)"
+  fi
+}
+export -f run_one
+export build logs
+
+lines=$(cat "$@" | sed -e 's/#.*//' | awk 'NF')
+results=$(printf '%s\n' "$lines" | xargs -P "$jobs" -I{} bash -c 'run_one {}')
+printf '%s\n' "$results" | sort
+
+passed=0
+failed=0
+known_failed=0
+while read -r verdict name _; do
+  [ -z "$verdict" ] && continue
+  listed=0
+  if [ -f "$known" ] && awk -v n="$name" '$1 == n {f=1} END {exit !f}' "$known"; then
+    listed=1
+  fi
+  if [ "$verdict" = PASS ]; then
+    passed=$((passed + 1))
+    [ $listed -eq 1 ] && echo "note: known issue $name now passes"
+  elif [ $listed -eq 1 ]; then
+    known_failed=$((known_failed + 1))
+    echo "known issue: $name ($(awk -v n="$name" '$1 == n {$1=""; print}' "$known"))"
+  else
+    failed=$((failed + 1))
+    echo "--- $logs/$name.log (tail)"
+    tail -15 "$logs/$name.log"
+  fi
+done <<< "$results"
+
+total=$((passed + failed + known_failed))
+if [ $total -eq 0 ]; then
+  echo "no tests ran"
+  exit 1
+fi
+echo "known issues failing: $known_failed"
+echo "$passed passed, $failed failed"
+[ $failed -eq 0 ]

@@ -1,0 +1,82 @@
+module cmg_slice_fifo #(
+    parameter int unsigned Depth = 4,
+    parameter type data_t = logic,
+    parameter int unsigned CountW = $clog2(Depth + 1)
+) (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               push_valid_i,
+    output logic               push_ready_o,
+    input  data_t              push_data_i,
+    output logic               pop_valid_o,
+    input  logic               pop_ready_i,
+    output data_t              pop_data_o,
+    output logic  [CountW-1:0] count_o
+);
+
+  localparam int unsigned PtrW = Depth > 1 ? $clog2(Depth) : 1;
+
+  data_t              storage_q   [Depth];
+  logic  [  PtrW-1:0] write_ptr_q;
+  logic  [  PtrW-1:0] read_ptr_q;
+  logic  [CountW-1:0] count_q;
+  logic               push;
+  logic               pop;
+
+  assign push_ready_o = count_q != CountW'(Depth);
+  assign pop_valid_o = count_q != '0;
+  assign pop_data_o = storage_q[read_ptr_q];
+  assign count_o = count_q;
+
+  assign push = push_valid_i && push_ready_o;
+  assign pop = pop_valid_o && pop_ready_i;
+
+  // storage
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      storage_q[write_ptr_q] <= push_data_i;
+    end
+  end
+
+  // pointers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      count_q <= '0;
+    end else begin
+      if (push) begin
+        write_ptr_q <= write_ptr_q == PtrW'(Depth - 1) ? '0 : write_ptr_q + 1'b1;
+      end
+      if (pop) begin
+        read_ptr_q <= read_ptr_q == PtrW'(Depth - 1) ? '0 : read_ptr_q + 1'b1;
+      end
+      if (push && !pop) begin
+        count_q <= count_q + 1'b1;
+      end else if (pop && !push) begin
+        count_q <= count_q - 1'b1;
+      end
+    end
+  end
+
+  // assertions
+`ifndef SYNTHESIS
+  initial begin
+    assert (Depth >= 1 && CountW >= $clog2(Depth + 1))
+    else $fatal(1, "cmg_slice_fifo: bad depth or count width");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountW'(Depth))
+  else $error("fifo count past its depth");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_ready_i && pop_valid_o |-> count_q != '0)
+  else $error("fifo read while empty");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pop_valid_o && !pop_ready_i |=> pop_valid_o && $stable(
+      pop_data_o
+  ))
+  else $error("fifo head changed while waiting");
+`endif
+
+endmodule

@@ -1,0 +1,240 @@
+===========================
+Camiguin-SYNC design review
+===========================
+
+The architecture was reviewed against the customer's requirements before any
+design work, by working concrete cases through it step by step: operations
+that meet on the same state, full tables and queues, errors and resets in
+mid-operation, and the latency and size budgets. Every fault below was shown
+with its failing case, and the architecture was then fixed. Later changes to
+the clock-gate handshake, the tile reset, the interrupt path and the range
+capacity rules went through the same review, and their cases follow in the
+second table.
+
+Test names are those of the Camiguin-SYNC verification plan, which also
+gives their state. "Planned" marks a test that has no name yet, with what it
+must do. The range home, AMO unit, waiter and barrier are not built in this
+release, so every test of theirs is planned.
+
+Architecture
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - Q1
+     - A releases lock L from NEXT register n0 with no successor known and
+       sends REL. The FWD naming B arrives first, n0 grants B, and A reuses n0
+       to wait for L2. A late answer to the old REL that means "hand off on
+       FWD" then makes n0 pass L2 on, and L2 has two holders.
+     - high
+     - The home answers REL only with REL_DONE, when TAIL equals the
+       releaser, and drops it otherwise. A releasing register ends on exactly
+       one of REL_DONE or FWD, and the home never grants on REL.
+     - make model (qlock_msg), top_release_races_forward,
+       top_next_reuse_after_rel
+   * - Q2
+     - The lock-table macros power up with random contents, so some sets
+       look full and every ACQ that hashes there is NACKed forever.
+     - high
+     - A 128-cycle clearing sweep after rst_ni. Queue-lock requests wait at
+       the home until it ends, and INIT_STATUS bit 0 reports it.
+     - top_random_init, qlock_random_init
+   * - Q3
+     - Four poisoned locks of one set are released with no waiter and keep
+       their entries, so every other lock of that set is NACKed forever.
+     - medium
+     - A poisoned entry with an empty TAIL is evicted when its set is full,
+       and the lost mark is logged (ErrPoisonEvicted).
+     - planned: poison four locks of one set, acquire a fifth, check its
+       grant and the error record
+   * - Q4
+     - A tile is reset while a NEXT register's ACQ is NACKed or in backoff.
+       The register waits for a GRANT that never comes, and eight such
+       registers lock the tile out.
+     - medium
+     - A NACK in the abandoned state, or a tile reset during backoff, frees
+       the register.
+     - planned: tile reset during a NACK backoff, then eight acquires that
+       must all be accepted. make model (qlock_msg) covers the states.
+   * - R1
+     - A holds [0x100, 0x1FF], B waits on [0x180, 0x183], and A begins
+       [0x180, 0x180] inside its own range. B's older waiting group blocks
+       A, and A never ends its outer group.
+     - high
+     - An item that lies wholly inside one range its own tile holds
+       conflicts with nothing.
+     - planned: this case as a directed test, and nesting in the random
+       overlap test
+   * - R2
+     - B's item is in compare stage 1 and sees A's held range. A's END clears
+       it and runs an empty wake pass, then stage 2 marks B waiting with
+       nothing left to wake it.
+     - high
+     - END travels through the compare pipeline in order, and its pass starts
+       after every group ahead of it has been decided.
+     - planned: range-home unit test issuing END one cycle after an
+       overlapping BEGIN, at every distance up to the group length plus the
+       pipeline depth
+   * - R3
+     - With one free entry, items X, Y and Z of one group arrive. X takes
+       the entry, Y is refused and the group dropped, then Z finds room after
+       X is freed and is held for a window that software was told had
+       failed.
+     - high
+     - An item without room is discarded, and only BEGIN decides. When its
+       count differs from the items collected, the home frees them and
+       answers FULL.
+     - planned: directed test at a full domain, with entries freed between
+       the items
+   * - R4
+     - With 30 of 32 entries held, an older 4-item group is refused for room
+       while a younger 2-item group is granted, pass after pass.
+     - medium
+     - Once an older compatible group is refused for room, every younger
+       group is refused for the rest of the pass, and the held count is
+       forwarded between decisions.
+     - planned: directed starvation test at the held cap
+   * - A1
+     - An ADD hits a double-bit error and writes nothing. The next ADD on the
+       same word takes its result through the bypass and writes it with
+       fresh check bits, hiding the error.
+     - high
+     - The bypass carries the error, so the younger operation also answers
+       ECC and writes nothing.
+     - planned: back-to-back same-word AMOs after a double-bit injection at
+       the top level, beside the single-bit case
+   * - A2
+     - T1 waits on X+0 and T2 on X+4, 32 bits each. A 32-bit swap of X+4
+       with wake-one wakes T1, and T2 sleeps on.
+     - high
+     - Waiter entries keep byte lanes, and an AMO wakes only waiters whose
+       lanes overlap the bytes it wrote.
+     - planned: this case as a directed test, and mixed sizes in the random
+       wait test
+   * - A3
+     - An oldest-first select over 256 waiters takes about 7 ns as a
+       comparison tree, and an age matrix costs about 99,000 cells.
+     - high
+     - Arrival order is kept as a list per address and size, so the select
+       is a one-hot match plus a choice among at most three heads, in two
+       stages.
+     - planned: synthesis timing of the waiter, and a FIFO-order check of
+       wake-one in the random wait test
+   * - G1
+     - The controller samples wait_req, a wake-all completes the window,
+       wait_req falls, the core takes the read and wake falls, and only then
+       does the controller stop the clock and raise wait_ack. The core stays
+       gated with wake low.
+     - high
+     - wake stays high while wait_ack is high, and a tile reset while
+       wait_ack is high raises wake.
+     - top_gate_entry_race, front_gate_entry (completion in every cycle of
+       the entry, controller latencies 0 to 3), assertions in cmg_gate_ctl
+   * - G2
+     - The core holds RREADY high and is gated. The completion drives
+       RVALID, the beat counts as delivered, and wake falls before the clock
+       restarts, so the read data is lost.
+     - high
+     - RVALID of the held read is not raised while wait_ack is high, and
+       wake stays high until that read's R handshake.
+     - top_gate_entry_race, front_gate_entry (RREADY high while gated, and
+       an assertion that no R beat completes while the core clock is stopped)
+   * - V1
+     - Under a revoke policy, a short lease expires while A is still in its
+       critical section, and the lock goes to B with poison while A keeps
+       writing the protected data.
+     - high
+     - Lease expiry only logs and raises interrupts. Locks are taken back
+       only from a tile in reset.
+     - planned: lease-expiry test checking that A still holds and B still
+       waits after expiry (lease timers are not built)
+   * - B1
+     - A forward buffer of 2 flits against a 4-cycle credit loop sends at
+       most half a flit per cycle, and a home stalled on a full forward
+       output drops its whole request stream to that rate.
+     - medium
+     - Every buffer is at least as deep as the credit round trip, and a
+       buffer holds only its own class's fields.
+     - noc_single_vc_rate, and the AMO throughput measurement (planned)
+   * - B2
+     - The range home is about 83,000 cells, beyond what the layout machine
+       routes, and the estimate for the small build fell far below its real
+       size of about one million cells.
+     - medium
+     - The range home is hardened at 2 domains, and the estimates are
+       corrected.
+     - make pnr, reporting per block (not run yet)
+
+Later changes
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 1
+     - The controller stops the core clock before raising wait_ack, so the
+       wake-up read beat that arrives in between is lost.
+     - high
+     - The controller raises wait_ack first and stops the clock at least one
+       cycle later, only if wait_req is still high. RVALID, once raised,
+       stays high until its handshake.
+     - front_gate_entry, top_gate_entry_race
+   * - 2
+     - The tile requests the gate while another AXI transfer of the core is
+       open, so a command is repeated or a response lost across the stop.
+     - high
+     - wait_req rises only when no other transfer is open and falls if a
+       VALID appears before wait_ack. While wait_ack is high every READY and
+       new B or R VALID is low, and a VALID seen then raises wake.
+     - top_axi_other_transfer_open, front_gate_entry
+   * - 3
+     - An asynchronous tile reset hits the NEXT registers and network logic
+       that must keep running, and corrupts them.
+     - high
+     - tile_rst_ni is synchronized on both edges and used as a synchronous
+       clear of the front end, windows and gate outputs. Only rst_ni is an
+       asynchronous reset.
+     - top_tile_reset_holding, top_tile_reset_queued, top_rst_mid_traffic
+   * - 4
+     - An enabled interrupt restarts a gated core, but the core is still
+       stuck on its held WAIT read and never reaches the handler.
+     - high
+     - On an enabled interrupt the held read returns STATUS with code
+       PENDING and the operation stays in place. Software reads WAIT again
+       after the handler.
+     - top_interrupt_while_gated
+   * - 5
+     - A tile that holds entries in a domain begins a nested group when the
+       held entries are full. The group waits for room that only the tile's
+       own release can make, and the tile deadlocks.
+     - high
+     - When lack of room alone blocks a group whose tile already holds
+       entries in that domain, the group is answered FULL instead of
+       waiting, on arrival and in every wake pass.
+     - planned: nested group at a full held count, answered FULL both on
+       arrival and when a wake pass reaches it (range home not built)
+   * - 6
+     - A large group waits for room, and small groups that arrive between
+       wake passes keep taking the freed entries, so the large group
+       starves.
+     - medium
+     - The capacity refusal stays in force between passes. While an older
+       compatible group lacks room, every newly begun group waits behind it,
+       and one from a tile that already holds entries there is answered
+       FULL.
+     - planned: large group at the held cap with a stream of small groups
+       from other tiles, checking that it is granted first (range home not
+       built)

@@ -1,0 +1,848 @@
+===============================
+Camiguin-SYNC interface
+===============================
+
+Camiguin-SYNC is a hardware synchronization subsystem for the tiles of a
+many-core mesh. Every tile reaches it through one 4 KiB command page on an
+AXI4 subordinate port, and a set of home slices on the same mesh serializes
+the work. The subsystem provides FIFO queue locks, address-range locks, far
+atomic operations on a dedicated sync memory, wait-on-address and barriers.
+A core that blocks on an operation can have its clock stopped by the tile's
+clock controller, and the subsystem wakes it when the operation completes.
+An APB4 port holds the configuration, the error log and the counters.
+
+This document gives everything that is visible at the ports and registers.
+The internal structure is described in the Camiguin-SYNC microarchitecture
+manual.
+
+Release status
+==============
+
+The queue locks, the command page, the clock-gate handshake, the tile reset
+sequence and the APB registers are built. The home units for far atomics,
+wait-on-address, range locks and barriers are not built in this release.
+Their operations are specified below as the product defines them, and in this
+release their requests complete with status UNSUPPORTED. Lease timers are not
+built either, so LEASE_LIMIT has no effect and the lease interrupt never
+rises.
+
+Builds and placement
+====================
+
+Two builds are provided. They differ only in the configuration struct
+``cmg_cfg_t`` (presets ``CmgCfgSmall`` and ``CmgCfgLarge``) and have the same
+ports apart from the array sizes.
+
+=====  =====  =====  ======  ===============================================
+build  tiles  mesh   slices  slice nodes (x,y) for slice 0, 1, 2 ...
+=====  =====  =====  ======  ===============================================
+small  16     4x4    2       (1,1) (2,2)
+large  64     8x8    8       (1,1) (5,1) (3,2) (7,2) (0,5) (4,5) (2,6) (6,6)
+=====  =====  =====  ======  ===============================================
+
+Tile t is placed at node x = t mod mesh_x, y = t / mesh_x. Every node holds
+one tile, and the nodes listed above also hold a home slice. In the small
+build slices 0 and 1 share nodes with tiles 5 and 10. In the large build
+slices 0 to 7 share nodes with tiles 9, 13, 19, 23, 40, 44, 50 and 54.
+
+The hop count between two nodes is h = \|x1 - x2\| + \|y1 - y2\|, which is
+the number of links an XY route crosses. A tile and the slice at its own node
+are 0 hops apart.
+
+Each kind of shared object has a home slice:
+
+============  =====================================  ==========================
+object        name                                   home slice
+============  =====================================  ==========================
+queue lock    40-bit byte address, 8-byte aligned    cmg_lock_slice, see below
+sync word     17-bit sync byte address               address bits [16:14]
+range domain  global domain d, 5 bits                d >> 2
+barrier       global barrier id b, 9 bits            b >> 6
+============  =====================================  ==========================
+
+Slice s owns the sync bytes s * 16384 to s * 16384 + 16383, global domains
+4s to 4s + 3 and barriers 64s to 64s + 63. A sync address, domain or
+barrier whose home slice number is not below the build's slice count does
+not exist, and an operation on it ends with MISUSE.
+
+Lock-address hashes
+-------------------
+
+A lock address A is 40 bits with A[2:0] = 0. Its home slice and its set in
+the home's lock table are given by the package functions
+``cmg_lock_slice_hash``, ``cmg_lock_slice`` and ``cmg_lock_set``:
+
+.. code-block:: text
+
+   slice_hash(A) = A[5:3]   ^ A[8:6]   ^ A[11:9]  ^ A[14:12] ^ A[17:15]
+                 ^ A[20:18] ^ A[23:21] ^ A[26:24] ^ A[29:27] ^ A[32:30]
+                 ^ A[35:33] ^ A[38:36] ^ {2'b00, A[39]}
+
+   slice(A)      = slice_hash(A) & (num_slices - 1)
+
+   set(A)        = A[13:6] ^ A[21:14] ^ A[29:22] ^ A[37:30] ^ {6'b000000, A[39:38]}
+
+The slice hash is a 3-bit fold of the lock word A[39:3], and the set is an
+8-bit fold of A[39:6]. The set index does not depend on the slice count, and
+note that A[5:3] take part in the slice hash but not in the set. Examples:
+A = 0x1040 gives slice hash 0 and set 65, and A = 0x4040 gives slice hash 5
+and set 0.
+
+Top-level ports
+===============
+
+The top module is ``cmg_top``, with the configuration struct as its parameter
+and the AXI and APB request and response structs as type parameters. The
+wrappers ``cmg_small`` and ``cmg_large`` bind the two presets and have the
+same ports.
+
+===========  ===  =============  ============================================
+port         dir  width          meaning
+===========  ===  =============  ============================================
+clk_i        in   1              the one clock, 425 MHz (2,350 ps)
+rst_ni       in   1              subsystem reset, active low
+tile_rst_ni  in   tiles          reset of one tile's front end, active low
+axi_req_i    in   axi_req_t x T  AXI4 subordinate request per tile
+axi_rsp_o    out  axi_rsp_t x T  AXI4 subordinate response per tile
+wait_req_o   out  tiles          clock-gate request to the tile's controller
+wait_ack_i   in   tiles          clock-gate acknowledge from the controller
+wake_o       out  tiles          wake level to the tile's controller
+irq_o        out  tiles          interrupt level to the tile's core
+apb_req_i    in   apb_req_t      APB4 request, 12-bit address, 32-bit data
+apb_rsp_o    out  apb_rsp_t      APB4 response
+===========  ===  =============  ============================================
+
+Every input is sampled at the rising edge of clk_i. Outputs change only after
+a rising edge, except that the AXI READY and VALID outputs of a tile also
+follow that tile's wait_ack_i combinationally. They depend on no other input
+within the cycle. wait_req_o, wake_o and irq_o depend only on flops.
+
+rst_ni is asserted asynchronously and released synchronously inside (two
+stages). tile_rst_ni is synchronized on both edges (two stages), so its
+effect starts and ends two cycles after the input changes. A low level of
+tile_rst_ni that is present at no rising edge can be missed.
+
+The AXI port of each tile is AXI4 with 32-bit address, 64-bit data, 8-bit
+ID, carried in the package structs ``cmg_axi_req_t`` and ``cmg_axi_rsp_t``. Only
+address bits [11:0] are decoded, so the system interconnect places each
+tile's page. AxCACHE, AxPROT, AxQOS and AxREGION are ignored.
+
+Command page
+============
+
+The page holds 16 operation windows at offsets w * 0x80 (w = 0 to 15),
+followed by page registers at 0x800. Every register is 64 bits wide. A core
+starts an operation by writing a launch register of a window, then reads the
+window's STATUS or blocks on its WAIT register. Each window runs one
+operation at a time, so a core can keep up to 16 operations in flight.
+
+Window registers
+----------------
+
+=======  ===========  ===========  ==========================================
+offset   name         access       contents
+=======  ===========  ===========  ==========================================
+0x00     ARG0         RW           AMO operand, WAIT expected value, range size
+0x08     ARG1         RW           compare value of a compare-and-swap
+0x10     LOCK_ACQ     W, launch    acquire a queue lock
+0x18     LOCK_REL     W, launch    release the lock held by this window
+0x20     AMO          W, launch    far atomic operation
+0x28     WAIT_ADDR    W, launch    wait while a sync word equals ARG0
+0x30     RANGE_ADD    W, launch    add one range item to the window's group
+0x38     RANGE_BEGIN  W, launch    acquire the collected range group
+0x40     RANGE_END    W, launch    release the range group held by this window
+0x48     BARRIER      W, launch    arrive at a barrier
+0x50     STATUS       R            state of the window's operation
+0x58     RESULT       R            old value returned by the last AMO
+0x60     WAIT         R, blocking  STATUS, held while the window is PENDING
+0x68     (reserved)   none         0x68, 0x70 and 0x78 answer SLVERR
+=======  ===========  ===========  ==========================================
+
+ARG0 and ARG1 can be written in any window state. A launch copies them, so a
+later write does not change an operation in flight. They are data registers
+without reset, so software writes them before the first launch that uses
+them. The data fields of the launch registers are:
+
+==========  =========  =====================================================
+register    bits       field
+==========  =========  =====================================================
+LOCK_ACQ    [39:0]     lock address, 8-byte aligned
+LOCK_REL    [0]        clear poison
+AMO         [16:0]     sync byte address, aligned to the operand size
+AMO         [35:32]    opcode (table below)
+AMO         [40]       size, 0 = 32 bits, 1 = 64 bits
+AMO         [45:44]    wake mode, 0 = none, 1 = one, 2 = all
+WAIT_ADDR   [16:0]     sync byte address, aligned to the operand size
+WAIT_ADDR   [40]       size, 0 = 32 bits, 1 = 64 bits
+RANGE_ADD   [39:0]     range base (byte address)
+RANGE_ADD   [52:48]    global domain
+BARRIER     [8:0]      global barrier id
+BARRIER     [22:16]    member count, 1 to the number of tiles
+==========  =========  =====================================================
+
+Bits not listed are ignored, and RANGE_BEGIN and RANGE_END ignore their data.
+
+STATUS (and the value returned by WAIT) has these fields. Bits [63:6] read
+zero.
+
+======  ======  ==============================================================
+bits    name    meaning
+======  ======  ==============================================================
+[3:0]   code    status code (table below)
+[4]     poison  the lock held by this window was granted poisoned
+[5]     hold    the window holds a queue lock or a range group
+======  ======  ==============================================================
+
+After an AMO completes with OK, RESULT holds the old value of the sync word,
+zero-extended for a 32-bit operation. After any other answered operation its
+value is not specified, and it has no reset.
+
+Page registers
+--------------
+
+=======  ==========  ======  ==================================================
+offset   name        access  contents
+=======  ==========  ======  ==================================================
+0x800    IRQ_STATUS  R, W1C  [0] lease, [1] error log, [2] doorbell
+0x808    IRQ_ENABLE  RW      [2:0] enable per IRQ_STATUS bit
+0x810    TILE_INFO   R       [5:0] tile id, [15:8] tile count,
+                             [19:16] windows - 1 (15), [23:20] NEXT registers - 1 (7)
+0x818    (reserved)  none    0x818 to 0xFFF answer SLVERR
+=======  ==========  ======  ==================================================
+
+IRQ_STATUS and IRQ_ENABLE read zero after either reset. Every IRQ_STATUS bit
+is set by its event and cleared by writing 1. The doorbell bit is set by an
+APB write to DOORBELL naming this tile. The error bit is set in every cycle
+in which the error log holds at least one record and this tile is the one
+named in ERR_TARGET, so a clear takes effect only once the log is empty. The
+lease bit is set when a lease of this tile expires, and it never rises in
+this release. When an event and a clearing write meet in one cycle, the
+event wins. irq_o is the OR of IRQ_STATUS & IRQ_ENABLE.
+
+Status codes
+------------
+
+====  ===========  ===============================================================
+code  name         meaning
+====  ===========  ===============================================================
+0     IDLE         no operation since reset, or range items being collected
+1     PENDING      the operation is in progress
+2     OK           completed, or the window holds what it acquired
+3     MISMATCH     WAIT found a value different from the expected one
+4     FULL         a home table had no room (range group or waiter entry)
+5     ECC          an uncorrectable error in the sync word, nothing written
+6     NO_NEXT      LOCK_ACQ found no free NEXT register in the tile
+7     DUP_LOCK     LOCK_ACQ of a lock that the tile already holds or waits for
+8     NOT_HELD     LOCK_REL or RANGE_END on a window that holds nothing
+9     MISUSE       a malformed or inconsistent command
+10    UNSUPPORTED  the home unit for this operation is not built in this release
+====  ===========  ===============================================================
+
+Codes 11 to 15 are never returned. A NACK from a full lock-table set is not
+a status code, because the tile retries it without software.
+
+Window states
+-------------
+
+A window is in one of five states, shown by STATUS:
+
+==========  ===============  ====  ===============================================
+state       code             hold  entered by
+==========  ===============  ====  ===============================================
+IDLE        IDLE             0     either reset
+COLLECTING  IDLE             0     a RANGE_ADD accepted in IDLE or DONE
+PENDING     PENDING          0     a launch that sends a request and waits for it
+HOLDING     OK               1     a lock grant or a range grant
+DONE        the final code   0     any other completion, refusal or release
+==========  ===============  ====  ===============================================
+
+The poison bit reads 1 only in HOLDING after a poisoned lock grant. A launch
+beat with at least one strobe set is checked against the window state before
+anything else:
+
+==========================  ================================================
+window state                launch writes accepted (all others answer SLVERR)
+==========================  ================================================
+IDLE, DONE                  every launch register
+COLLECTING                  RANGE_ADD and RANGE_BEGIN
+PENDING                     none
+HOLDING a queue lock        LOCK_REL
+HOLDING a range group       RANGE_END
+==========================  ================================================
+
+A launch answered SLVERR has no effect. An accepted launch answers OKAY even
+when the operation then ends with an error code, which software reads from
+STATUS.
+
+Operations
+==========
+
+Every operation below is started by one launch write. The table gives what
+the launch does and how the window ends. Refusals are decided in the tile
+and send nothing to a home.
+
+============  ==========================  =======================  ==================================
+launch        request sent                window ends when         codes
+============  ==========================  =======================  ==================================
+LOCK_ACQ      ACQ to the lock's home      the grant arrives        OK, DUP_LOCK, NO_NEXT, MISUSE
+LOCK_REL      GRANT to successor or REL   at once                  OK, NOT_HELD
+AMO           AMO to the word's home      the answer arrives       OK, ECC, MISUSE, UNSUPPORTED
+WAIT_ADDR     WAIT to the word's home     woken or answered        OK, MISMATCH, FULL, ECC, MISUSE,
+                                                                   UNSUPPORTED
+RANGE_ADD     RANGE_ITEM to the domain    at once (COLLECTING)     MISUSE
+RANGE_BEGIN   RANGE_BEGIN with the count  granted or refused       OK, FULL, MISUSE, UNSUPPORTED
+RANGE_END     RANGE_END                   at once                  OK, NOT_HELD
+BARRIER       BARRIER arrival             the barrier releases     OK, MISUSE, UNSUPPORTED
+============  ==========================  =======================  ==================================
+
+In this release AMO, WAIT_ADDR, RANGE_BEGIN and BARRIER that pass the tile's
+checks complete with UNSUPPORTED, and RANGE_ITEM and RANGE_END requests are
+dropped at the slice. Because no range group can be granted, RANGE_END always
+ends with NOT_HELD.
+
+Queue locks
+-----------
+
+A queue lock is named by a 40-bit byte address, 8-byte aligned. The lock
+does not correspond to memory. A tile holds the locks it acquires in 8 NEXT
+registers, one per lock held or waited for, and a window that acquired a lock
+stays HOLDING until it releases it.
+
+LOCK_ACQ is checked in this order, and the first match ends the window
+without a request:
+
+1. MISUSE if A[2:0] is not zero.
+2. DUP_LOCK if a NEXT register of the tile is waiting for, holding or passing
+   on the same lock (any state except FREE and RELEASING).
+3. NO_NEXT if no NEXT register is FREE.
+
+Otherwise the window goes PENDING, a FREE NEXT register is taken and ACQ goes
+to the home. The home either grants at once (the lock was free), or queues
+the request behind the current tail, or answers NACK when the lock's set has
+no free way. A NACK is retried by the tile after at least NACK_BACKOFF
+cycles, as often as needed, with the window PENDING throughout. When the grant arrives
+the window becomes HOLDING with code OK, hold 1 and the grant's poison bit.
+
+A tile can acquire the same lock again while its own last release of it is
+still completing (the NEXT register is RELEASING), because a RELEASING
+register does not count for DUP_LOCK.
+
+LOCK_REL on a window HOLDING a lock ends the window at once with OK, hold 0
+and poison 0. If a successor is already known, the grant goes straight to it
+and the home sees nothing. Otherwise REL goes to the home and the NEXT
+register stays busy (RELEASING) until the home frees the lock or a successor
+appears. LOCK_REL on an IDLE or DONE window ends it with NOT_HELD and sends
+nothing.
+
+Poison marks a lock whose holder was reset under the poison recovery policy.
+Every grant of a poisoned lock shows poison 1 in STATUS until a holder
+releases it with LOCK_REL data[0] = 1 (clear poison). A release without the
+clear passes the poison on to the next holder. A poisoned lock released with
+no waiter keeps its lock-table entry, so the next acquire is granted poisoned.
+If that set is full when another lock needs a way, one such poisoned free
+entry is evicted (which one is free), the mark is lost and an error record
+ErrPoisonEvicted is logged with the evicted lock address.
+
+A set has 4 ways. A NACK happens only when all four ways hold locks that are
+held or have waiters. The lock table is cleared after rst_ni, and until that
+sweep ends (128 cycles) queue-lock requests wait at the home. They are
+neither NACKed nor dropped.
+
+Far atomics
+-----------
+
+The sync memory is 16 KiB per slice of 64-bit words with SECDED, addressed by
+a 17-bit byte address. A 32-bit operation uses address bit 2 to select its
+half of the word (0 = bits [31:0], 1 = bits [63:32]) and ARG0[31:0] and
+ARG1[31:0] as operands. A 64-bit operation uses all of ARG0 and ARG1. The
+old value goes to RESULT, zero-extended for 32 bits. Min and max compare at
+the operation's width.
+
+======  ====  ========================  =========================================
+opcode  name  new value                 note
+======  ====  ========================  =========================================
+0       LOAD  old                       writes nothing, wakes nobody
+1       SWAP  ARG0
+2       ADD   old + ARG0                wraps at the operation width
+3       AND   old & ARG0
+4       OR    old | ARG0
+5       XOR   old ^ ARG0
+6       SMIN  min(old, ARG0) signed
+7       SMAX  max(old, ARG0) signed
+8       UMIN  min(old, ARG0) unsigned
+9       UMAX  max(old, ARG0) unsigned
+10      CAS   ARG0 if old == ARG1       otherwise the word is unchanged
+======  ====  ========================  =========================================
+
+The AMO launch ends with MISUSE and sends nothing when the address is not
+aligned to the size (bits [1:0] for 32 bits, [2:0] for 64 bits), the address
+lies at or beyond num_slices * 16384, the opcode is above 10, or the wake
+mode is 3.
+
+An AMO changes the value when its new value differs from the old one in the
+bytes it covers. Only a value-changing AMO wakes waiters. With wake mode ONE
+it wakes the oldest waiter on that word whose bytes overlap the bytes
+written, and with ALL it wakes every such waiter. A 64-bit AMO covers both
+halves. Mode NONE wakes nobody.
+
+A single-bit error in the word is corrected, the corrected word is written
+back (also by LOAD), an ErrEccCorrected record is logged, and the operation
+completes normally. A double-bit error leaves the word unchanged, ends the
+operation with ECC (RESULT unchanged), and logs ErrEccFatal with the sync
+address. An operation that follows on the same word before the failed one
+would have written it also ends with ECC and writes nothing. Because nothing
+rewrites the word, it keeps answering ECC until the next rst_ni. The ECC
+injection registers flip chosen stored bits of the next write to one word, so
+tests can create both cases.
+
+The sync memory reads zero after rst_ni. Requests wait at the home until the
+clearing ends (INIT_STATUS bit 1).
+
+Wait on address
+---------------
+
+WAIT_ADDR names a sync word and a size, and ARG0 holds the expected value
+(ARG0[31:0] for 32 bits). The home compares the word with the expected value
+when the request reaches its pipeline. If they differ, the window ends with
+MISMATCH. If they are equal, a waiter entry is recorded and the window stays
+PENDING until a value-changing AMO wakes it, which ends it with OK. A home has
+256 waiter entries, and a WAIT that finds none free ends with FULL. A
+double-bit error in the word ends it with ECC. The alignment and range checks
+are those of AMO.
+
+Range locks
+-----------
+
+A range lock covers a group of up to 8 byte ranges in one global domain. A
+core adds the items to a window with RANGE_ADD (base in the launch data, size
+in bytes in ARG0), then writes RANGE_BEGIN. The group is granted whole or
+not at all. While it waits, the window is PENDING, and when it is granted the
+window becomes HOLDING with code OK and hold 1. RANGE_END releases the group
+and ends the window at once with OK.
+
+A RANGE_ADD ends with MISUSE when the size is 0 or above 2^32, when base +
+size - 1 exceeds 2^40 - 1, when the domain is at or beyond 4 * num_slices,
+when its domain differs from the group's first item, or when it would be the
+ninth item. A MISUSE on the first item sends nothing and ends the window.
+A MISUSE on a later item makes the tile send RANGE_BEGIN with count 0 so the
+home frees the items already sent. The window stays PENDING until the home
+answers that BEGIN and then ends with MISUSE, whatever the answer. A
+RANGE_BEGIN on a window with no items ends with MISUSE and sends nothing.
+
+Each item is sent to the domain's home as soon as it is added. The home
+keeps 64 entries per domain, at most 32 held and at most 32 waiting or being
+collected. An item that finds no free waiting entry is discarded. RANGE_BEGIN
+carries the item count, and when it differs from the number of items the
+home collected for that tile and window, the home frees them and the window
+ends with FULL.
+
+An item X of tile T conflicts with an entry E when all of these hold:
+
+* E belongs to another tile,
+* the byte ranges of X and E overlap,
+* E is held, or belongs to a waiting group older than X's group,
+* X does not lie wholly inside one range that T holds in the domain.
+
+The last rule lets a tile nest a group inside a range it already holds, even
+while other tiles wait on those bytes. Entries of the same tile never
+conflict. A group is compatible when none of its items conflicts.
+
+A group fits when the held entries of the domain have room for all of its
+items (held count plus group size at most 32) and the domain is not
+capacity-blocked. A domain becomes capacity-blocked when a compatible group
+is refused because it does not fit, and the block is re-evaluated by every
+wake pass as described below. Decisions are:
+
+=====================  ====  =========================================================
+group                  fits  outcome
+=====================  ====  =========================================================
+compatible             yes   granted, its items become held
+compatible             no    FULL if the tile already holds entries in the domain,
+                             otherwise waits (and the domain becomes capacity-blocked)
+not compatible         any   waits
+=====================  ====  =========================================================
+
+A compatible group that does not fit and whose tile holds nothing in the
+domain waits for room. A tile that already holds entries there gets FULL
+instead, because its core may be the one whose release would make room, and
+waiting would deadlock it. This applies both when the group arrives and in
+every wake pass.
+
+The age of a group is the order in which its RANGE_BEGIN is decided at the
+home. RANGE_END releases the window's group and starts a wake pass once every
+group begun ahead of that END has been decided. A pass visits the waiting
+groups oldest first. It starts with the capacity block cleared, and it grants
+each group that is compatible and fits, counting the entries granted earlier
+in the same pass. The first compatible group that does not fit sets the
+block, and from then on every younger group in the pass is refused, waiting
+or answered FULL by the table above. The block stays as the pass left it, so
+while an older compatible group waits for room, every newly begun group waits
+behind it (or gets FULL if its tile holds entries in the domain). An END that
+arrives during a pass schedules one more pass.
+
+The four-core scenario of "C-Lock: Energy- and Performance-Efficient Data
+Synchronization for Multicore Embedded System" (Section 3.5 and its scenario
+table) runs as follows on tiles 0 to 3, one step per row. Tile 1 uses one
+window for its first group and another for its second.
+
+====  =====================================  ========================================
+step  operation                              outcome
+====  =====================================  ========================================
+T0    tile 1: 0x100/4, 0x104/4, begin        tile 1 granted
+T1    tile 3: 0x100/4, begin                 tile 3 waits (gated)
+T2    tile 1: 0x108/4, begin                 tile 1 granted
+T3    tile 0: 0x10A/1, begin                 tile 0 waits (gated)
+T4    tile 2: 0x108/4, begin                 tile 2 waits (gated)
+T5    tile 1: end of the 0x108 group         tile 0 granted, tiles 2 and 3 wait
+T6    tile 0: end                            tile 2 granted, tile 3 waits
+T7    tile 1: end of the 0x100 group         tile 3 granted
+T8    tile 2: end                            nothing waits on 0x108
+T9    tile 3: end                            all ranges free
+====  =====================================  ========================================
+
+The gate order is 3, 0, 2 and the grant order of the gated tiles is 0, 2, 3.
+The paper's table ungates core 2 at T7. Here tile 2 is granted at T6, one
+step earlier, because nothing overlapping 0x108 to 0x10B is held once tile 0
+ends.
+
+Barriers
+--------
+
+BARRIER names a global barrier and a member count m. The first arrival of an
+episode fixes m, and the window of every arrival stays PENDING until m
+distinct tiles have arrived. The last arrival releases every arrived window
+with OK and starts a new episode. An arrival with m = 1 completes at once.
+The launch ends with MISUSE and sends nothing when m is 0 or above the tile
+count or the barrier lies beyond the build. At the home, an arrival whose m
+differs from the episode's, or a second arrival of one tile in one episode,
+ends with MISUSE and does not count toward the episode.
+
+Blocking on WAIT
+----------------
+
+A read of WAIT on a window that is not PENDING returns STATUS at once. On a
+PENDING window the read is held until the operation completes, and then
+returns the final STATUS. If an enabled interrupt is pending (IRQ_STATUS &
+IRQ_ENABLE not zero) when the read is accepted, or becomes pending while it
+is held, the read instead returns STATUS with code PENDING, and the operation
+stays in place. Software reads WAIT again after its handler. When completion
+and interrupt appear in the same cycle, the read returns the final STATUS.
+The held read is what lets the tile's clock controller stop the core clock,
+as described under the clock-gate handshake.
+
+A held read is the oldest read of the port, so later reads of that tile
+wait behind it. Writes are not held by it.
+
+Tile information
+----------------
+
+TILE_INFO gives the tile's own id, the build's tile count (16 or 64), and
+the fixed counts of 16 windows and 8 NEXT registers, each minus one.
+
+Where requests meet
+===================
+
+Operations of one tile on one home are executed in launch order, except that
+a launch on another window can overtake an ACQ that is waiting out a NACK.
+Everything else that can meet on one object has the outcome below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - requests
+     - outcome
+   * - ACQs of one lock from several tiles
+     - Order free. Grants follow the order in which the home accepts the ACQs, and a waiter is granted only after every earlier waiter has held and released.
+   * - ACQ after a NACK
+     - The NACKed request has no place in the queue until a retry is accepted, so later ACQs can pass it.
+   * - REL and an ACQ of the same lock
+     - Order free. Either the home frees the lock and grants the ACQ, or it forwards the ACQ to the releaser, which grants it. The acquirer is granted exactly once, with the same poison bit either way.
+   * - ACQ of a lock that the tile is still releasing
+     - Accepted. The tile joins the queue after its own release, behind any waiter already forwarded to it.
+   * - AMOs on one word
+     - Order free. Results equal one serial order, each seeing the value the previous one wrote.
+   * - WAIT and AMO on one word
+     - Order free. If the AMO is first, the WAIT compares with its new value. If the WAIT is first, it is recorded and the AMO wakes it by its wake mode.
+   * - Wake-one with several waiters
+     - The oldest waiter whose bytes overlap the written bytes is woken.
+   * - RANGE_BEGINs that overlap
+     - Order free. The first decided is granted, the other waits, and at most one holds overlapping bytes.
+   * - RANGE_BEGIN and a RANGE_END on overlapping bytes
+     - Order free. The group is granted either at once or by the END's wake pass, and is never left waiting.
+   * - Waiting range groups
+     - Granted oldest first among compatible groups, subject to the capacity rules above.
+   * - Arrivals at one barrier
+     - Order free. The last arrival releases all.
+   * - Completion and interrupt on a held WAIT read
+     - The completion wins if both occur in one cycle.
+   * - Doorbell and IRQ_STATUS clear
+     - The doorbell wins if both occur in one cycle.
+   * - Completion and gate entry
+     - See the clock-gate handshake. The wake is never lost.
+   * - Tile reset and an answer in flight
+     - The answer is dropped. A lock grant is still taken by the NEXT register and passed on.
+
+AXI behaviour
+=============
+
+The port accepts every burst type (INCR, WRAP with 2, 4, 8 or 16 beats,
+FIXED) up to 256 beats. Each beat is one register access at its beat address
+as AXI defines it, done in beat order, and a FIXED burst repeats one register.
+A burst that crosses the 4 KiB page breaks the AXI rules and its outcome is
+not specified.
+
+Narrow transfers (AxSIZE below 3) and partial strobes are legal. The register
+is selected by address bits [11:3]. A read returns the whole 64-bit register
+on the data bus, and the core takes its lanes. A write uses the WSTRB bits
+that lie inside the beat's byte lanes, given by the beat address and AxSIZE,
+and ignores the others. On ARG0, ARG1, IRQ_STATUS and IRQ_ENABLE only the strobed bytes are written.
+On a launch register the unstrobed bytes read as zero, and every beat with
+any strobe set launches, while a beat with no strobe is ignored and answers
+OKAY. Note that a launch register written as two 32-bit beats launches twice,
+each time with the other half zero, so a launch with fields above bit 31 (a
+lock address above 4 GiB, an AMO, a 64-bit WAIT_ADDR, a RANGE_ADD) must be
+written as one 64-bit beat.
+
+Reads of launch registers and of reserved offsets, and writes to STATUS,
+RESULT, WAIT, TILE_INFO and reserved offsets, answer SLVERR, return zero data
+and change nothing. A write burst has one B response, SLVERR if any beat was
+SLVERR and OKAY otherwise. A read burst gives each beat its own RRESP.
+
+Exclusive accesses (AxLOCK = 1) are treated as normal accesses and answered
+OKAY, never EXOKAY.
+
+Several transactions with any IDs can be outstanding. Reads are answered in
+the order they were accepted, and so are writes. There is no order between a
+read and a write unless the core waits for the write's B before issuing the
+read, so software reads STATUS or WAIT of a launch after its B response. The
+port accepts at most one W beat and one read beat per cycle, and may hold
+WREADY low until the write's AW has been accepted. B and R carry the ID of
+their request.
+
+While rst_ni is low, and until its synchronized copy has ended, every READY
+and VALID output of every AXI port is low. While a tile is in reset or running
+its recovery sequence, its AXI port has every READY low, and open transfers
+of that port are dropped without B or R. While wait_ack_i is high the port
+is frozen as described below.
+
+Clock-gate handshake
+====================
+
+Each tile has a clock controller, which is a testbench model. A core that
+blocks reads the WAIT register of a PENDING window, and the tile then asks
+its controller to stop the core clock. The handshake uses wait_req_o,
+wait_ack_i, wake_o and the tile's AXI port, under these rules:
+
+1. wait_req rises only when a WAIT read is held on a PENDING window, no other
+   AXI transfer of the tile is open, no enabled interrupt is pending, wake is
+   low and wait_ack is low. No other transfer is open when no AWVALID, WVALID
+   or ARVALID is high at the port, no write awaits its B and no read beat
+   other than the held one is outstanding.
+2. The controller raises wait_ack while it sees wait_req high. It stops the
+   core clock at least one cycle after raising wait_ack, and only if
+   wait_req is still high and wake is low at that time.
+3. wait_req falls when the held read is answered (the operation completed or
+   an enabled interrupt is pending), when the tile is reset, when AWVALID,
+   WVALID or ARVALID appears while wait_ack is low, or when wake rises. A
+   fall before wait_ack rises cancels the entry.
+4. wake rises when the held read is answered while wait_req or wait_ack is
+   high, and when the tile is reset or AWVALID, WVALID or ARVALID appears
+   while wait_ack is high.
+5. The controller restarts the core clock whenever wake is high or wait_req
+   is low, and then drops wait_ack.
+6. wake stays high while wait_ack is high. If the held read was answered
+   while wait_req, wait_ack or wake was high, wake also stays high until that
+   read's R handshake. Otherwise it falls in the cycle after wait_ack falls.
+7. While wait_ack is high the port is frozen: AWREADY, WREADY and ARREADY
+   are low, and BVALID and RVALID are not raised. A VALID output that was
+   already high stays high until its handshake, as AXI requires, so the held
+   read's RVALID, once raised, stays high until RREADY.
+
+wait_req and wake are registered, so each change above is seen in the cycle
+after its cause. Together these rules cover a completion at any point of the
+entry, including a wake-all that arrives between wait_req and wait_ack. A
+controller that raises wait_ack after wait_req has already fallen finds wake
+high or wait_req low, so it leaves the clock running and drops wait_ack
+again. A core that is woken by its own AXI traffic finds its WAIT read still
+held once wait_ack falls, and the tile may request the gate again.
+
+After a tile reset that met wait_ack high, wake stays high until wait_ack
+falls, and the held read is dropped with the rest of the port.
+
+Resets
+======
+
+rst_ni alone
+------------
+
+rst_ni resets the whole subsystem, every tile and slice and the APB block.
+While it is low, and until its synchronized copy has ended, every AXI READY
+and VALID output, PREADY, wait_req_o, wake_o and irq_o are low. Afterwards every
+register reads its reset value, every window is IDLE and no lock, range,
+waiter or barrier exists. The lock tables are then cleared by a 128-cycle
+sweep, and the sync memories are zeroed. An access presented in the first
+cycle after rst_ni rises waits for READY and then completes normally, and a
+request it launches waits at the home until the clearing ends. INIT_STATUS
+shows when each clearing has ended.
+
+tile_rst_ni alone
+-----------------
+
+A low tile_rst_ni resets tile t's front end: its AXI port, windows, page
+registers and gate outputs. The tile's NEXT registers, its network node and
+every slice keep running, so the locks that the tile held or waited for are
+passed on. Two cycles after tile_rst_ni falls:
+
+* every AXI READY of the tile is low, and open transfers are dropped without
+  B or R,
+* every window is IDLE, and answers to operations launched before the reset
+  are dropped when they arrive,
+* IRQ_STATUS and IRQ_ENABLE are cleared,
+* wait_req falls, and if wait_ack is high, wake rises and stays high until
+  wait_ack falls.
+
+The tile then runs its recovery sequence:
+
+1. Every NEXT register holding a lock releases it as LOCK_REL would, to the
+   known successor or by REL. Under the poison policy (RECOVERY bit 0) the
+   release carries poison.
+2. Every NEXT register waiting for a lock is abandoned. When its grant
+   arrives it passes the lock on at once in the same way, so the tile leaves
+   the middle of a queue without reordering the others.
+3. A NEXT register that was NACKed or is waiting out a NACK backoff is freed
+   at once, because no grant will come.
+4. A PURGE request goes to every slice. It follows every earlier request of
+   the tile, and the slice removes the tile's range items and groups (a held
+   group is released and starts a wake pass), waiter entries and barrier
+   arrivals, then answers PURGE_DONE.
+
+The AXI port accepts again once every PURGE_DONE has arrived and the
+synchronized tile_rst_ni is high. Until then READY stays low, so an access
+in the first cycle after the reset ends is held off and then completes
+normally. Operations launched before the reset may or may not have reached
+their home. An AMO that reached it is executed, and its answer is dropped.
+
+If tile_rst_ni is low when rst_ni ends, the tile behaves as if its reset had
+begun in the first cycle after rst_ni ends. rst_ni overrides tile_rst_ni.
+
+APB registers
+=============
+
+The APB4 port has a 12-bit byte address and 32-bit data. Every access
+completes in its first ACCESS cycle, with PREADY high, except while rst_ni or
+its synchronized copy is in reset, when PREADY is low. Byte lanes whose PSTRB
+bit is low are not written. Undefined addresses, counters of slices beyond
+the build and writes to read-only registers answer PSLVERR and change
+nothing. Reads of write-only registers return zero with OKAY. Register bits
+not listed read zero and ignore writes. PPROT is ignored.
+
+=======  ==============  ======  ===========  =============================================
+offset   name            access  reset        contents
+=======  ==============  ======  ===========  =============================================
+0x000    ID              RO      0x434D4753   identification
+0x004    VERSION         RO      0x00000100   version
+0x008    BUILD           RO      see below    [7:0] tiles, [11:8] mesh_x, [15:12] mesh_y,
+                                              [19:16] slices
+0x00C    INIT_STATUS     RO      0            [0] lock tables cleared, [1] sync memories zeroed
+0x010    LEASE_LIMIT     RW      0            lease in cycles, 0 = off
+0x014    RECOVERY        RW      0            [0] poison policy, 0 = release, 1 = poison
+0x018    NACK_BACKOFF    RW      16           [15:0] cycles between a NACK and its retry
+0x01C    ERR_TARGET      RW      0            [5:0] tile that gets the error interrupt
+0x020    DOORBELL        WO      none         a write sets IRQ_STATUS.doorbell of tile [5:0]
+0x024    ECC_ADDR        RW      0            [16:0] sync byte address to inject at
+0x028    ECC_MASK_LO     RW      0            flip mask of data bits [31:0]
+0x02C    ECC_MASK_HI     RW      0            flip mask of data bits [63:32]
+0x030    ECC_CTRL        RW      0            [7:0] flip mask of the check bits, [31] arm
+0x040    ERRLOG_STATUS   RO      0            [7:0] records held, [15:8] records dropped
+0x044    ERRLOG_DATA0    RO      0            head record bits [31:0]
+0x048    ERRLOG_DATA1    RO      0            head record bits [63:32]
+0x04C    ERRLOG_POP      WO      none         any write removes the head record
+0x080    COUNTER_CLEAR   WO      none         a 1 in bit s clears every counter of slice s
+0x100    slice counters  RO      0            slice s at 0x100 + s * 0x40, table below
+=======  ==============  ======  ===========  =============================================
+
+BUILD reads 0x00024410 in the small build and 0x00088840 in the large build.
+INIT_STATUS bit 0 rises once every slice has finished its lock-table sweep.
+Bit 1 rises once every sync memory is zeroed, and it reads 1 in this release,
+which has no AMO unit. A DOORBELL write naming a tile at or beyond the tile
+count has no effect, and so does an ERR_TARGET at or beyond it, which leaves
+every error bit low.
+
+ECC injection is armed by writing ECC_CTRL with bit 31 set. The next write of
+the sync word at ECC_ADDR stores the data XOR the two data masks and the
+check bits XOR ECC_CTRL[7:0], and then bit 31 clears. One flipped bit gives a
+correctable error, two give an uncorrectable one. In this release nothing
+writes the sync memory, so the arm bit stays set until software clears it.
+
+The error log holds up to 16 records in arrival order. A record that arrives
+while the log is full is dropped and counted in ERRLOG_STATUS[15:8], which
+saturates at 255. Reading DATA0 and DATA1 of an empty log returns zero, and
+a pop of an empty log has no effect. A record is 53 bits:
+
+=======  ======  ===================================================
+bits     field   meaning
+=======  ======  ===================================================
+[39:0]   addr    lock address, or sync byte address for ECC records
+[42:40]  slice   slice that reported it
+[48:43]  tile    tile concerned
+[52:49]  code    1 PoisonEvicted, 2 EccCorrected, 3 EccFatal,
+                 4 LeaseExpired, 5 WakeDropped
+=======  ======  ===================================================
+
+Each slice has these counters, 32 bits, saturating at all ones and cleared
+by COUNTER_CLEAR:
+
+======  ==============  ======================================================
+offset  name            counts
+======  ==============  ======================================================
++0x00   ACQ             ACQs accepted by the home (granted or forwarded)
++0x04   ACQ_CONTENDED   ACQs that were forwarded to a tail
++0x08   RANGE_BLOCKED   range groups that had to wait
++0x0C   AMO             AMOs executed
++0x10   WAIT            WAIT requests executed
++0x14   BARRIER         barrier episodes released
++0x18   WAIT_SUM_LO     sum of queue-lock wait cycles, bits [31:0]
++0x1C   WAIT_SUM_HI     sum of queue-lock wait cycles, bits [63:32]
++0x20   WAIT_MAX        largest queue-lock wait in cycles
+======  ==============  ======================================================
+
+WAIT_SUM is one 64-bit counter that saturates as a whole. A queue-lock wait
+is measured by the waiter, from its ACQ leaving the tile to its grant
+arriving, and is reported to the lock's home after every grant passed on from
+a predecessor. Grants made by the home are not counted in WAIT_SUM or
+WAIT_MAX. Offsets +0x24 to +0x3C answer PSLVERR.
+
+Targets
+=======
+
+The targets are the customer's. h is the hop count defined above. No figure
+has been measured yet. The tests that will measure each are named in the
+Camiguin-SYNC verification plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 60 20
+
+   * - target
+     - measured at the ports
+     - limit
+   * - uncontended acquire
+     - From the edge at which the LOCK_ACQ W beat is accepted to the edge at which RVALID first rises for a WAIT read of that window issued right after, h from tile to home.
+     - 4h + 12 cycles
+   * - handoff
+     - From the edge at which the holder's LOCK_REL W beat is accepted to the edge at which wake_o of the next waiter (gated on a WAIT read) rises, h from holder to waiter, with no request for that lock reaching the home.
+     - 2h + 10 cycles
+   * - AMO throughput, distinct words
+     - Operations completed per cycle at one slice, 8 tiles driving.
+     - 1 per cycle
+   * - AMO throughput, one word
+     - Operations completed per cycle at one slice on one word, 8 tiles driving.
+     - 1 per 2 cycles
+   * - fairness
+     - All tiles on one lock with a 20-cycle hold. Each waiter is granted within this many handoffs after its ACQ is accepted at the home, and the worst wait in cycles is printed.
+     - tiles - 1 handoffs
+
+The acquire and handoff targets hold at zero load. The AMO throughput test
+states which tiles drive, because tiles at a home node share its router's
+ejection port.

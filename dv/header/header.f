@@ -1,0 +1,3 @@
+rtl/cmg_pkg.sv
+dv/header/tb_header.sv
+dv/header/header_check.c

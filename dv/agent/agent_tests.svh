@@ -1,0 +1,1027 @@
+// directed and random tests
+
+localparam logic [LockAddrW-1:0] LockA = 40'h00_1234_5678;
+localparam logic [LockAddrW-1:0] LockB = 40'h7f_0000_0040;
+localparam logic [LockAddrW-1:0] LockC = 40'h00_0000_1000;
+
+task automatic manual_network();
+  auto_net = 0;
+  auto_window = 0;
+  auto_purge = 0;
+endtask
+
+task automatic set_operands();
+  for (int w = 0; w < NumWindows; w++) begin
+    wr(w, WinArg0, {$urandom, $urandom});
+    wr(w, WinArg1, {$urandom, $urandom});
+  end
+endtask
+
+// blocking WAIT read in the background
+task automatic wait_read_background(int window);
+  fork
+    begin
+      logic [DataW-1:0] data;
+      bit err;
+      bit aborted;
+      bus_read(win_addr(window, WinWait), data, err, aborted);
+    end
+  join_none
+  while (!(mread.valid && mread.held && mread.window == window)) begin
+    @(posedge clk);
+  end
+endtask
+
+// uncontended acquire and release, with the cycle budgets
+task automatic test_smoke();
+  int index;
+  manual_network();
+  acquire(0, LockA, index);
+  check_status(0, StPending);
+  wait_read_background(0);
+  send_grant(index, 1'b0, 1'b0, 3);
+  settle(200);
+  check_status(0, StOk, 0, 1);
+  wr(0, WinLockRel, 0);
+  step(3);
+  send_lock_rsp(MsgRelDone, index, 4);
+  settle(200);
+  check_status(0, StOk);
+
+  // the register is reused for another lock
+  acquire(1, LockB, index);
+  wait_read_background(1);
+  send_grant(index, 1'b1, 1'b0, 1);
+  settle(200);
+  check_status(1, StOk, 1, 1);
+  wr(1, WinLockRel, 1);
+  step(2);
+  send_lock_rsp(MsgRelDone, index, 1);
+  settle(200);
+endtask
+
+// forwards, grants and releases crossing in every order
+task automatic test_fwd_orders();
+  int index;
+  manual_network();
+
+  // FWD before GRANT, handoff grant with STAT
+  acquire(0, LockA, index);
+  send_fwd(index, 9, 3, 1);
+  send_grant(index, 1'b0, 1'b1, 6);
+  settle(200);
+  wr(0, WinLockRel, 0);
+  settle(200);
+
+  // FWD while HELD
+  acquire(0, LockA, index);
+  send_grant(index, 1'b1, 1'b0, 2);
+  step(5);
+  send_fwd(index, 2, 7, 3);
+  settle(200);
+  wr(0, WinLockRel, 1);
+  settle(200);
+
+  // FWD after REL left, the home drops the REL
+  acquire(0, LockA, index);
+  send_grant(index, 1'b0, 1'b0, 2);
+  settle(200);
+  wr(0, WinLockRel, 0);
+  step(6);
+  send_fwd(index, 11, 1, 2);
+  settle(200);
+
+  // REL then REL_DONE
+  acquire(0, LockA, index);
+  send_grant(index, 1'b0, 1'b0, 2);
+  settle(200);
+  wr(0, WinLockRel, 0);
+  step(4);
+  send_lock_rsp(MsgRelDone, index, 1);
+  settle(200);
+
+  // FWD arriving in every cycle around the LOCK_REL write
+  for (int offset = -3; offset <= 3; offset++) begin
+    longint target;
+    acquire(2, LockB, index);
+    send_grant(index, 1'b0, 1'b0, 2);
+    settle(200);
+    @(negedge clk);
+    target = cyc + 10;
+    send_fwd(index, 6, 2, 10 + offset);
+    wait_cycle(target);
+`ifdef AGENT_TILE
+    wr(2, WinLockRel, 0);
+`else
+    // the beat is presented now and accepted at the end of this cycle
+    reg_wr_valid = 1'b1;
+    reg_wr.word = win_addr(2, WinLockRel) >> 3;
+    reg_wr.data = '0;
+    reg_wr.strb = '1;
+    @(posedge clk);
+    if (!reg_wr_ready) begin
+      fail("LOCK_REL not accepted in the planned cycle");
+    end
+    @(negedge clk);
+    reg_wr_valid = 1'b0;
+`endif
+    settle(200);
+  end
+
+  // FWD and GRANT in the same cycle
+  acquire(3, LockC, index);
+  send_fwd(index, 4, 4, 3);
+  send_grant(index, 1'b0, 1'b1, 3);
+  settle(200);
+  wr(3, WinLockRel, 0);
+  settle(200);
+endtask
+
+// NACK, backoff and resend
+task automatic test_nack();
+  int index;
+  manual_network();
+  csr.nack_backoff = 16'd12;
+  acquire(0, LockA, index);
+  send_lock_rsp(MsgNack, index, 2);
+  settle(200);
+  send_lock_rsp(MsgNack, index, 1);
+  settle(200);
+  csr.nack_backoff = 16'd0;
+  send_lock_rsp(MsgNack, index, 1);
+  settle(200);
+  check_status(0, StPending);
+  send_grant(index, 1'b0, 1'b0, 2);
+  settle(200);
+  check_status(0, StOk, 0, 1);
+  wr(0, WinLockRel, 0);
+  step(2);
+  send_lock_rsp(MsgRelDone, index, 1);
+  settle(200);
+endtask
+
+// every refusal and every launch rule
+task automatic test_refusals();
+  int index[8];
+  int spare;
+  manual_network();
+  set_operands();
+
+  // misaligned lock address
+  wr_expect(0, WinLockAcq, DataW'(LockA | 40'h4), 0);
+  check_status(0, StMisuse);
+
+  // DUP_LOCK while WAITING, BACKOFF and HELD
+  csr.nack_backoff = 16'd200;
+  acquire(0, LockA, index[0]);
+  wr_expect(0, WinRangeAdd, 0, 1);
+  wr_expect(0, WinLockRel, 0, 1);
+  wr_expect(1, WinLockAcq, DataW'(LockA), 0);
+  check_status(1, StDupLock);
+  send_lock_rsp(MsgNack, index[0], 1);
+  step(5);
+  wr_expect(1, WinLockAcq, DataW'(LockA), 0);
+  check_status(1, StDupLock);
+  settle(400);
+  send_grant(index[0], 1'b0, 1'b0, 1);
+  settle(200);
+  wr_expect(1, WinLockAcq, DataW'(LockA), 0);
+  check_status(1, StDupLock);
+  csr.nack_backoff = NackBackoffReset;
+
+  // launches refused by the window state
+  wr_expect(0, WinLockAcq, DataW'(LockB), 1);
+  wr_expect(0, WinAmo, 0, 1);
+  wr_expect(0, WinRangeEnd, 0, 1);
+  wr_expect(0, WinLockAcq, DataW'(LockB), 0, 8'h00);
+  check_status(0, StOk, 0, 1);
+
+  // RELEASING does not count: the same lock again while the REL is out
+  wr(0, WinLockRel, 0);
+  step(4);
+  acquire(1, LockA, spare);
+  if (spare == index[0]) begin
+    fail("a RELEASING register was reused");
+  end
+  send_lock_rsp(MsgRelDone, index[0], 2);
+  send_grant(spare, 1'b0, 1'b0, 3);
+  settle(200);
+
+  // NOT_HELD
+  wr_expect(2, WinLockRel, 0, 0);
+  check_status(2, StNotHeld);
+  wr_expect(2, WinRangeEnd, 0, 0);
+  check_status(2, StNotHeld);
+
+  // NO_NEXT with every register held
+  for (int w = 2; w < 9; w++) begin
+    acquire(w, LockC + 40'(w * 8), index[w-1]);
+    send_grant(index[w-1], 1'b0, 1'b0, 1);
+  end
+  settle(400);
+  wr_expect(9, WinLockAcq, DataW'(LockB), 0);
+  check_status(9, StNoNext);
+  // DUP_LOCK is checked before NO_NEXT
+  wr_expect(9, WinLockAcq, DataW'(LockC + 40'(3 * 8)), 0);
+  check_status(9, StDupLock);
+  for (int w = 1; w < 9; w++) begin
+    wr(w, WinLockRel, 0);
+  end
+  step(10);
+  for (int w = 1; w < 9; w++) begin
+    send_lock_rsp(MsgRelDone, mwin[w].next, 1);
+  end
+  settle(400);
+
+  // MISUSE of the other operations
+  wr_expect(3, WinAmo, 64'h0000_0000_0000_0002, 0);
+  check_status(3, StMisuse);
+  wr_expect(3, WinAmo, (64'd11 << CmdAmoOpLsb), 0);
+  check_status(3, StMisuse);
+  wr_expect(3, WinAmo, (64'd3 << CmdWakeLsb), 0);
+  check_status(3, StMisuse);
+  wr_expect(3, WinAmo, (64'd1 << CmdSizeBit) | 64'h4, 0);
+  check_status(3, StMisuse);
+  if (NumSlices < 8) begin
+    wr_expect(3, WinAmo, 64'(NumSlices * SliceSyncBytes), 0);
+    check_status(3, StMisuse);
+  end
+  wr_expect(3, WinWaitAddr, 64'h1, 0);
+  check_status(3, StMisuse);
+  wr_expect(3, WinBarrier, 64'd0 << CmdMembersLsb, 0);
+  check_status(3, StMisuse);
+  wr_expect(3, WinBarrier, 64'(NumTiles + 1) << CmdMembersLsb, 0);
+  check_status(3, StMisuse);
+  if (NumSlices < 8) begin
+    wr_expect(3, WinBarrier, (64'd1 << CmdMembersLsb) | 64'(NumSlices * BarriersPerSlice), 0);
+    check_status(3, StMisuse);
+  end
+  wr(3, WinArg0, 0);
+  wr_expect(3, WinRangeAdd, 64'h100, 0);
+  check_status(3, StMisuse);
+  wr(3, WinArg0, 64'h1_0000_0001);
+  wr_expect(3, WinRangeAdd, 64'h100, 0);
+  check_status(3, StMisuse);
+  wr(3, WinArg0, 64'h1_0000_0000);
+  wr_expect(3, WinRangeAdd, 64'hff_ffff_0000, 0);
+  check_status(3, StMisuse);
+  wr(3, WinArg0, 64'h10);
+  if (NumSlices < 8) begin
+    wr_expect(3, WinRangeAdd, 64'(NumSlices * DomainsPerSlice) << CmdDomainLsb, 0);
+    check_status(3, StMisuse);
+  end
+  wr_expect(3, WinRangeBegin, 0, 0);
+  check_status(3, StMisuse);
+
+  // register map errors
+  begin
+    logic [DataW-1:0] data;
+    bit err;
+    bit aborted;
+    for (int offset = 'h68; offset <= 'h78; offset += 8) begin
+      wr_expect(4, 7'(offset), 0, 1);
+      bus_read(win_addr(4, 7'(offset)), data, err, aborted);
+      if (!err || data != 0) begin
+        fail("reserved window offset read without SLVERR");
+      end
+    end
+    for (int offset = int'(WinLockAcq); offset <= int'(WinBarrier); offset += 8) begin
+      bus_read(win_addr(4, 7'(offset)), data, err, aborted);
+      if (!err) begin
+        fail("read of a launch register without SLVERR");
+      end
+    end
+    wr_expect(4, WinStatus, 0, 1);
+    wr_expect(4, WinResult, 0, 1);
+    wr_expect(4, WinWait, 0, 1);
+    bus_write(PageTileInfo, 0, err);
+    if (!err) begin
+      fail("TILE_INFO write without SLVERR");
+    end
+    bus_write(12'h818, 0, err);
+    bus_read(12'hff8, data, err, aborted);
+    if (!err) begin
+      fail("reserved page read without SLVERR");
+    end
+    bus_read(PageTileInfo, data, err, aborted);
+    if (data[5:0] != tile_id || data[15:8] != 8'(NumTiles) || data[19:16] != 4'd15 ||
+        data[23:20] != 4'd7) begin
+      fail($sformatf("TILE_INFO %0h", data));
+    end
+  end
+  settle(400);
+endtask
+
+// STAT after a handoff, kept off the launch path
+task automatic test_stat();
+  int index;
+  int other;
+  manual_network();
+  acquire(0, LockA, index);
+  step(17);
+  send_grant(index, 1'b0, 1'b1, 3);
+  // an ACQ launched while the STAT is pending still meets its budget
+  step(3);
+  acquire(1, LockB, other);
+  settle(200);
+
+  // STATs held back by a blocked request output, every free register waiting for its STAT
+  req_block = 1;
+  send_grant(other, 1'b0, 1'b1, 2);
+  step(10);
+  wr(0, WinLockRel, 0);
+  wr(1, WinLockRel, 0);
+  step(5);
+  req_block = 0;
+  step(20);
+  send_lock_rsp(MsgRelDone, index, 1);
+  send_lock_rsp(MsgRelDone, other, 1);
+  settle(200);
+
+  // STATs held back by a blocked request output while their registers are freed
+  for (int w = 0; w < 8; w++) begin
+    int reg_index;
+    acquire(w, LockC + 40'(w * 64), reg_index);
+    send_fwd(reg_index, 3, w, 1);
+  end
+  settle(400);
+  req_block = 1;
+  for (int w = 0; w < 8; w++) begin
+    send_grant(mwin[w].next, 1'b0, 1'b1, 1);
+  end
+  step(20);
+  for (int w = 0; w < 8; w++) begin
+    wr(w, WinLockRel, 0);
+  end
+  step(5);
+  fork
+    begin
+      int reg_index;
+      acquire(8, LockB, reg_index);
+      send_grant(reg_index, 1'b0, 1'b0, 1);
+    end
+  join_none
+  step(30);
+  if (mwin[8].st != WIdle) begin
+    fail("acquire accepted while every free register still owes its STAT");
+  end
+  hit("acquire_stalled_by_stat");
+  req_block = 0;
+  settle(400);
+  check_status(8, StOk, 0, 1);
+  wr(8, WinLockRel, 0);
+  step(4);
+  send_lock_rsp(MsgRelDone, mwin[8].next, 1);
+  settle(200);
+endtask
+
+// a handoff GRANT leaves while the request output is blocked
+task automatic test_backpressure();
+  int index;
+  manual_network();
+  set_operands();
+  acquire(0, LockA, index);
+  send_grant(index, 1'b0, 1'b0, 1);
+  acquire(1, LockB, index);
+  send_grant(index, 1'b0, 1'b0, 1);
+  settle(200);
+  send_fwd(mwin[0].next, 8, 1, 1);
+  step(4);
+  req_block = 1;
+  for (int w = 4; w < 8; w++) begin
+    wr(w, WinAmo, 64'(w * 8) | (64'd1 << CmdSizeBit));
+  end
+  budget_checks = 1;
+  wr(0, WinLockRel, 0);
+  step(10);
+  if (mreg[mwin[0].next].passing) begin
+    fail("handoff GRANT held back by the blocked request output");
+  end
+  req_block = 0;
+  settle(400);
+  wr(1, WinLockRel, 0);
+  step(3);
+  send_lock_rsp(MsgRelDone, mwin[1].next, 2);
+  for (int w = 4; w < 8; w++) begin
+    send_rsp(rsp_msg(MsgErrRsp, slice_tile(0), tile_node(tile_id), int'({mgen, WindowW'(w)}),
+                     StUnsupported, 1'b0, 1'b0, '0), 2);
+  end
+  settle(400);
+endtask
+
+// tile reset with NEXT registers in every state
+task automatic test_reset_states(bit policy);
+  int held_plain;
+  int held_succ;
+  int waiting;
+  int waiting_fwd;
+  int backoff;
+  int releasing;
+  int nacked;
+  manual_network();
+  csr.poison_policy = policy;
+  csr.nack_backoff = 16'd300;
+
+  acquire(0, LockA, held_plain);
+  send_grant(held_plain, 1'b0, 1'b0, 1);
+  acquire(1, LockA + 40'h8, held_succ);
+  send_grant(held_succ, 1'b1, 1'b0, 1);
+  send_fwd(held_succ, 12, 5, 2);
+  acquire(2, LockA + 40'h10, waiting);
+  acquire(3, LockA + 40'h18, waiting_fwd);
+  send_fwd(waiting_fwd, 7, 6, 2);
+  acquire(4, LockA + 40'h20, backoff);
+  acquire(5, LockA + 40'h28, releasing);
+  send_grant(releasing, 1'b0, 1'b0, 1);
+  acquire(6, LockA + 40'h30, nacked);
+  settle(300);
+  wr(5, WinLockRel, 0);
+  settle(300);
+  send_lock_rsp(MsgNack, backoff, 1);
+  step(5);
+
+  tile_reset(3);
+  step(40);
+  // answers that cross the reset
+  send_grant(waiting, 1'b0, 1'b1, 1);
+  send_grant(waiting_fwd, 1'b1, 1'b0, 4);
+  send_lock_rsp(MsgNack, nacked, 2);
+  send_lock_rsp(MsgRelDone, releasing, 3);
+  step(30);
+  foreach (pool[i]) begin
+    if (pool[i].kind == XPurge) begin
+      fail("PURGE still owed 70 cycles after the tile reset");
+    end
+  end
+  // every PURGE_DONE but the last
+  for (int s = 0; s < NumSlices - 1; s++) begin
+    send_rsp(rsp_msg(MsgPurgeDone, slice_tile(s), tile_node(tile_id), 0, StOk, 1'b0, 1'b0, '0), 1);
+  end
+  step(20);
+  if (`CORE.enable_o) begin
+    fail("port enabled with a PURGE_DONE outstanding");
+  end
+  // a write waiting for the port is taken in the first cycle it opens
+  fork
+    wr_expect(7, WinLockAcq, DataW'(LockA), 0);
+  join_none
+  step(3);
+  send_rsp(rsp_msg(MsgPurgeDone, slice_tile(NumSlices - 1), tile_node(tile_id), 0, StOk, 1'b0,
+                   1'b0, '0), 1);
+  step(10);
+  // the REL sent for the waiting register drains at the home
+  foreach (mreg[i]) begin
+    if (mreg[i].st == MReleasing && mreg[i].rel_seen && !mreg[i].passing) begin
+      send_lock_rsp(MsgRelDone, i, 1);
+    end
+  end
+  settle(400);
+  foreach (mreg[i]) begin
+    if (mreg[i].st == MReleasing && mreg[i].rel_seen && !mreg[i].passing) begin
+      send_lock_rsp(MsgRelDone, i, 1);
+    end
+  end
+  settle(400);
+  if (mwin[7].st != WPending) begin
+    fail("acquire after the reset did not launch");
+  end
+  send_grant(mwin[7].next, 1'b0, 1'b0, 1);
+  settle(200);
+
+  // eight acquires need every register free again
+  for (int w = 8; w < 15; w++) begin
+    int index;
+    acquire(w, LockC + 40'(w * 8), index);
+    if (index < 0) begin
+      fail("register lost across the tile reset");
+    end
+    send_grant(index, 1'b0, 1'b0, 1);
+  end
+  settle(400);
+  csr.nack_backoff = NackBackoffReset;
+  csr.poison_policy = 0;
+endtask
+
+// an abandoned register whose FWD arrives after its GRANT, and a reset during recovery traffic
+task automatic test_reset_abandoned();
+  int index;
+  int second;
+  manual_network();
+  auto_purge = 1;
+  acquire(0, LockA, index);
+  acquire(1, LockB, second);
+  tile_reset(1);
+  while (rec_active) begin
+    @(posedge clk);
+  end
+  // a second reset finds both registers abandoned
+  tile_reset(2);
+  step(5);
+  send_grant(index, 1'b0, 1'b0, 2);
+  step(10);
+  send_fwd(index, 13, 2, 1);
+  send_fwd(second, 14, 0, 3);
+  step(10);
+  send_grant(second, 1'b1, 1'b1, 1);
+  settle(400);
+  // a reset while a held lock is released straight to a successor
+  acquire(2, LockC, index);
+  send_grant(index, 1'b0, 1'b0, 1);
+  settle(200);
+  send_fwd(index, 1, 1, 1);
+  step(3);
+  tile_reset(6);
+  settle(400);
+  // a reset in the middle of a NACK backoff
+  csr.nack_backoff = 16'd50;
+  acquire(3, LockA, index);
+  send_lock_rsp(MsgNack, index, 1);
+  step(20);
+  tile_reset(2);
+  settle(400);
+  csr.nack_backoff = NackBackoffReset;
+endtask
+
+// responses of an older generation are dropped
+task automatic test_generation();
+  logic [TagW-1:0] old_tag;
+  manual_network();
+  auto_purge = 1;
+  set_operands();
+  wr(5, WinAmo, 64'h10 | (64'd2 << CmdAmoOpLsb) | (64'd1 << CmdSizeBit));
+  old_tag = {mgen, WindowW'(5)};
+  settle(200);
+  tile_reset(2);
+  settle(400);
+  send_rsp(rsp_msg(MsgErrRsp, slice_tile(0), tile_node(tile_id), int'(old_tag), StUnsupported,
+                   1'b0, 1'b0, '0), 1);
+  settle(200);
+  check_status(5, StIdle);
+  set_operands();
+  wr(5, WinAmo, 64'h10 | (64'd2 << CmdAmoOpLsb) | (64'd1 << CmdSizeBit));
+  send_rsp(rsp_msg(MsgAmoRsp, slice_tile(0), tile_node(tile_id), int'(old_tag), StOk, 1'b0, 1'b0,
+                   64'hdead), 3);
+  step(10);
+  check_status(5, StPending);
+  send_rsp(rsp_msg(MsgAmoRsp, slice_tile(0), tile_node(tile_id), int'({mgen, WindowW'(5)}), StOk,
+                   1'b1, 1'b0, 64'h1234_5678_9abc_def0), 2);
+  settle(200);
+  check_status(5, StOk, 1, 0);
+  begin
+    logic [DataW-1:0] data;
+    rd(5, WinResult, data);
+    if (data != 64'h1234_5678_9abc_def0) begin
+      fail("RESULT does not hold the AMO old value");
+    end
+  end
+  // sixteen resets wrap the generation
+  for (int i = 0; i < 16; i++) begin
+    tile_reset(1);
+    settle(400);
+  end
+endtask
+
+// AMO, WAIT, range and barrier windows
+task automatic test_window_ops();
+  logic [DataW-1:0] data;
+  manual_network();
+  auto_window = 1;
+  set_operands();
+
+  wr(0, WinAmo, 64'h18 | (64'd10 << CmdAmoOpLsb) | (64'd1 << CmdSizeBit) | (64'd2 << CmdWakeLsb));
+  wr(1, WinAmo, 64'h4 | (64'd6 << CmdAmoOpLsb) | (64'd1 << CmdWakeLsb), 8'h1f);
+  wr(2, WinWaitAddr, 64'(SliceSyncBytes) | 64'h8 | (64'd1 << CmdSizeBit));
+  wr(3, WinBarrier, 64'(BarriersPerSlice + 3) | (64'd4 << CmdMembersLsb));
+  settle(400);
+
+  // range group of three items
+  wr(4, WinArg0, 64'h100);
+  wr(4, WinRangeAdd, 64'h1000 | (64'd5 << CmdDomainLsb));
+  wr(4, WinArg0, 64'h1);
+  wr(4, WinRangeAdd, 64'h2000 | (64'd5 << CmdDomainLsb));
+  wr(4, WinArg0, 64'h1_0000_0000);
+  wr(4, WinRangeAdd, 64'h10_0000_0000 | (64'd5 << CmdDomainLsb));
+  check_status(4, StIdle);
+  wr_expect(4, WinLockAcq, DataW'(LockA), 1);
+  wr_expect(4, WinRangeEnd, 0, 1);
+  auto_window = 0;
+  wr(4, WinRangeBegin, 0);
+  step(5);
+  send_rsp(rsp_msg(MsgRangeRsp, slice_tile(1), tile_node(tile_id), int'({mgen, WindowW'(4)}),
+                   StOk, 1'b0, 1'b0, '0), 2);
+  settle(200);
+  check_status(4, StOk, 0, 1);
+  wr_expect(4, WinLockRel, 0, 1);
+  wr_expect(4, WinRangeEnd, 0, 0);
+  check_status(4, StOk);
+
+  // a ninth item ends the group with MISUSE through a BEGIN of count 0
+  wr(5, WinArg0, 64'h8);
+  for (int i = 0; i < 9; i++) begin
+    wr(5, WinRangeAdd, 64'(i * 16));
+  end
+  step(5);
+  send_rsp(rsp_msg(MsgErrRsp, slice_tile(0), tile_node(tile_id), int'({mgen, WindowW'(5)}),
+                   StUnsupported, 1'b0, 1'b0, '0), 2);
+  settle(200);
+  check_status(5, StMisuse);
+
+  // an item of another domain ends the group the same way
+  wr(6, WinArg0, 64'h8);
+  wr(6, WinRangeAdd, 64'h40 | (64'd1 << CmdDomainLsb));
+  wr(6, WinRangeAdd, 64'h80 | (64'd2 << CmdDomainLsb));
+  step(5);
+  send_rsp(rsp_msg(MsgRangeRsp, slice_tile(0), tile_node(tile_id), int'({mgen, WindowW'(6)}),
+                   StFull, 1'b0, 1'b0, '0), 2);
+  settle(200);
+  check_status(6, StMisuse);
+
+  // refused range group
+  wr(7, WinArg0, 64'h8);
+  wr(7, WinRangeAdd, 64'h40);
+  wr(7, WinRangeBegin, 0);
+  step(3);
+  send_rsp(rsp_msg(MsgRangeRsp, slice_tile(0), tile_node(tile_id), int'({mgen, WindowW'(7)}),
+                   StFull, 1'b0, 1'b0, '0), 2);
+  settle(200);
+  check_status(7, StFull);
+
+  // unsupported home answers
+  auto_window = 1;
+  wr(8, WinArg0, 64'h8);
+  wr(8, WinRangeAdd, 64'h40);
+  wr(8, WinRangeBegin, 0);
+  settle(200);
+  for (int w = 0; w < 4; w++) begin
+    rd(w, WinStatus, data);
+    rd(w, WinResult, data);
+  end
+
+  // operand merge by strobe and launch data masked by strobe
+  wr(9, WinArg0, 64'h1111_1111_1111_1111);
+  wr(9, WinArg0, 64'h2222_2222_2222_2222, 8'b1010_0101);
+  rd(9, WinArg0, data);
+  if (data != 64'h2211_2211_1122_1122) begin
+    fail($sformatf("ARG0 strobe merge gave %0h", data));
+  end
+  wr(9, WinBarrier, 64'hffff_ffff_0002_0001, 8'b0000_0101);
+  settle(200);
+endtask
+
+// interrupts and the blocking WAIT read
+task automatic test_irq_wait();
+  logic [DataW-1:0] data;
+  bit err;
+  manual_network();
+  set_operands();
+  bus_write(PageIrqEnable, 64'h6, err);
+  wr(0, WinAmo, 64'h8 | (64'd1 << CmdSizeBit));
+  wait_read_background(0);
+  step(20);
+  @(negedge clk);
+  doorbell = 1'b1;
+  @(negedge clk);
+  doorbell = 1'b0;
+  step(5);
+  if (mread.valid) begin
+    fail("doorbell did not release the held WAIT read");
+  end
+  check_status(0, StPending);
+  bus_read(PageIrqStatus, data, err, err);
+  if (data != 64'h4) begin
+    fail($sformatf("IRQ_STATUS %0h after the doorbell", data));
+  end
+  // with the interrupt still pending a WAIT read returns at once
+  rd(0, WinWait, data);
+  if (data[3:0] != StPending) begin
+    fail("WAIT read with a pending interrupt did not return PENDING");
+  end
+  bus_write(PageIrqStatus, 64'h4, err);
+  if (irq) begin
+    fail("irq still high after IRQ_STATUS was cleared");
+  end
+  wait_read_background(0);
+  step(5);
+  err_irq = 1'b1;
+  step(5);
+  if (mread.valid) begin
+    fail("error interrupt did not release the held WAIT read");
+  end
+  // the level keeps the bit set
+  bus_write(PageIrqStatus, 64'h2, err);
+  bus_read(PageIrqStatus, data, err, err);
+  if (data != 64'h2) begin
+    fail("error bit cleared while the level is high");
+  end
+  err_irq = 1'b0;
+  bus_write(PageIrqStatus, 64'h2, err);
+  bus_write(PageIrqEnable, 64'h0, err);
+  // a disabled interrupt does not release
+  @(negedge clk);
+  doorbell = 1'b1;
+  @(negedge clk);
+  doorbell = 1'b0;
+  wait_read_background(0);
+  step(10);
+  if (!mread.valid) begin
+    fail("disabled interrupt released the WAIT read");
+  end
+  send_rsp(rsp_msg(MsgAmoRsp, slice_tile(0), tile_node(tile_id), int'({mgen, WindowW'(0)}),
+                   StEcc, 1'b0, 1'b0, 64'h55), 1);
+  settle(200);
+  check_status(0, StEcc);
+  // a tile reset drops the held read and clears the interrupt registers
+  auto_purge = 1;
+  wr(1, WinAmo, 64'h8 | (64'd1 << CmdSizeBit));
+  wait_read_background(1);
+  tile_reset(2);
+  settle(400);
+  bus_read(PageIrqStatus, data, err, err);
+  if (data != 0) begin
+    fail("IRQ_STATUS kept across the tile reset");
+  end
+endtask
+
+// this tile is the successor of its own releasing register
+task automatic test_self_handoff();
+  int first;
+  int second;
+  manual_network();
+  acquire(0, LockA, first);
+  send_grant(first, 1'b0, 1'b0, 1);
+  settle(200);
+  wr(0, WinLockRel, 0);
+  step(3);
+  acquire(1, LockA, second);
+  send_fwd(first, int'(tile_id), second, 2);
+  settle(200);
+  check_status(1, StOk, 0, 1);
+  wr(1, WinLockRel, 0);
+  step(3);
+  send_lock_rsp(MsgRelDone, second, 1);
+  settle(200);
+endtask
+
+`ifdef AGENT_TILE
+// bursts: one register access per beat, one B for the burst
+task automatic burst_write(logic [PageAddrW-1:0] addr, logic [7:0] len, logic [1:0] burst,
+                           logic [DataW-1:0] data[$], bit want_err);
+  int unsigned ticket;
+  int first;
+  bit any_err;
+  first = wr_err_log.size();
+  ticket = u_axi.write_start(next_id++, AxiAddrW'(addr), len, 3'd3, burst, data, '{});
+  u_axi.wait_done(ticket);
+  if (wr_err_log.size() - first != int'(len) + 1) begin
+    fail($sformatf("burst of %0d beats made %0d register writes", len + 1,
+                   wr_err_log.size() - first));
+  end
+  any_err = 0;
+  for (int i = first; i < wr_err_log.size(); i++) begin
+    any_err = any_err || wr_err_log[i];
+  end
+  if (any_err != want_err ||
+      u_axi.resp[ticket] != (any_err ? AxiRespSlvErr : AxiRespOkay)) begin
+    fail($sformatf("burst answered %0d, beats give error %0d", u_axi.resp[ticket], any_err));
+  end
+endtask
+
+task automatic test_bursts();
+  int unsigned ticket;
+  manual_network();
+  set_operands();
+  // ARG0, ARG1, LOCK_ACQ, then LOCK_REL on the pending window
+  burst_write(win_addr(2, WinArg0), 8'd3, AxiBurstIncr, '{64'h11, 64'h22, DataW'(LockA), 64'h0},
+              1);
+  check_status(2, StPending);
+  send_grant(mwin[2].next, 1'b0, 1'b0, 1);
+  settle(200);
+  // FIXED repeats one launch register
+  burst_write(win_addr(3, WinAmo), 8'd2, AxiBurstFixed, '{64'h8, 64'h10, 64'h18}, 1);
+  // WRAP of four beats inside window 4
+  burst_write(win_addr(4, WinArg1), 8'd3, AxiBurstWrap, '{64'h1, 64'h2, 64'h3, 64'h4}, 0);
+  // read burst over operands, a launch register and STATUS
+  ticket = u_axi.read_start(next_id++, AxiAddrW'(win_addr(2, WinArg0)), 8'd3, 3'd3, AxiBurstIncr);
+  u_axi.wait_done(ticket);
+  if (u_axi.rdata[ticket][0] != 64'h11 || u_axi.rdata[ticket][1] != 64'h22 ||
+      u_axi.rresp[ticket][2] != AxiRespSlvErr || u_axi.resp[ticket] != AxiRespSlvErr) begin
+    fail("read burst data or response");
+  end
+  wr(2, WinLockRel, 0);
+  step(3);
+  send_lock_rsp(MsgRelDone, mwin[2].next, 1);
+  send_rsp(rsp_msg(MsgErrRsp, slice_tile(0), tile_node(tile_id), int'({mgen, WindowW'(3)}),
+                   StUnsupported, 1'b0, 1'b0, '0), 2);
+  settle(400);
+endtask
+`endif
+
+// random traffic with resets
+task automatic test_random(int operations);
+  logic [LockAddrW-1:0] locks[6];
+  locks = '{LockA, LockB, LockC, LockC + 40'h8, LockA + 40'h100, 40'hff_ffff_fff8};
+  set_operands();
+  budget_checks = 0;
+  req_stall_percent = $urandom_range(30, 0);
+  rsp_stall_percent = $urandom_range(30, 0);
+  csr.nack_backoff = 16'($urandom_range(40, 0));
+  csr.poison_policy = $urandom_range(1, 0);
+  for (int op = 0; op < operations; op++) begin
+    int w;
+    int pick;
+    w = $urandom_range(NumWindows - 1, 0);
+    pick = $urandom_range(99, 0);
+    if (pick < 2) begin
+      bit backoff;
+      backoff = 0;
+      foreach (mreg[i]) begin
+        if (mreg[i].st == MBackoff) begin
+          backoff = 1;
+        end
+      end
+      if (!rec_active && !backoff && !read_busy) begin
+        tile_reset($urandom_range(5, 1));
+        set_operands();
+      end
+    end else if (pick < 4) begin
+      @(negedge clk);
+      doorbell = 1'b1;
+      @(negedge clk);
+      doorbell = 1'b0;
+    end else if (pick < 6) begin
+      bit err;
+      bus_write(PageIrqEnable, 64'($urandom_range(7, 0)), err);
+    end else if (pick < 8) begin
+      bit err;
+      bus_write(PageIrqStatus, 64'($urandom_range(7, 0)), err);
+    end else if (pick < 14) begin
+      if (!read_busy) begin
+        fork
+          begin
+            logic [DataW-1:0] data;
+            bit err;
+            bit aborted;
+            logic [6:0] offset;
+            offset = 7'($urandom_range(15, 0) * 8);
+            bus_read(win_addr(w, offset), data, err, aborted);
+          end
+        join_none
+      end
+    end else if (pick < 20) begin
+      wr(w, $urandom_range(1, 0) ? WinArg0 : WinArg1, {$urandom, $urandom}, 8'($urandom));
+      wr(w, WinArg0, 64'($urandom_range(300, 0)));
+    end else if (pick < 25) begin
+      step($urandom_range(30, 1));
+    end else begin
+      logic [6:0] offset;
+      logic [DataW-1:0] data;
+      bit passing;
+      passing = 0;
+      foreach (mreg[i]) begin
+        if (mreg[i].passing) begin
+          passing = 1;
+        end
+      end
+      data = {$urandom, $urandom};
+      unique case (mwin[w].st)
+        WHoldLock: offset = $urandom_range(9, 0) != 0 ? WinLockRel : WinAmo;
+        WHoldRange: offset = WinRangeEnd;
+        WCollecting: offset = $urandom_range(3, 0) != 0 ? WinRangeAdd : WinRangeBegin;
+        WPending: offset = 7'(($urandom_range(7, 0) + 2) * 8);
+        default: offset = 7'(($urandom_range(7, 0) + 2) * 8);
+      endcase
+      unique case (offset)
+        WinLockAcq: begin
+          data = DataW'(locks[$urandom_range(5, 0)]);
+          if ($urandom_range(19, 0) == 0) begin
+            data[2:0] = 3'($urandom_range(7, 1));
+          end
+        end
+        WinLockRel: data = 64'($urandom_range(1, 0));
+        WinAmo: begin
+          data = 64'($urandom_range(NumSlices * SliceSyncBytes / 8, 0) * 8);
+          data[CmdAmoOpLsb+:4] = 4'($urandom_range(11, 0));
+          data[CmdSizeBit] = 1'($urandom);
+          data[CmdWakeLsb+:2] = 2'($urandom);
+        end
+        WinWaitAddr: begin
+          data = 64'($urandom_range(NumSlices * SliceSyncBytes / 4, 0) * 4);
+          data[CmdSizeBit] = 1'($urandom);
+        end
+        WinRangeAdd: begin
+          data = 64'($urandom_range(1000, 0));
+          data[CmdDomainLsb+:DomainW] = 5'($urandom_range(NumSlices * DomainsPerSlice, 0));
+          if (mwin[w].st == WCollecting && $urandom_range(3, 0) != 0) begin
+            data[CmdDomainLsb+:DomainW] = 5'(mwin[w].domain);
+          end
+        end
+        WinBarrier: begin
+          data = 64'($urandom_range(NumSlices * BarriersPerSlice, 0));
+          data[CmdMembersLsb+:MemberW] = 7'($urandom_range(NumTiles + 1, 0));
+        end
+        default: ;
+      endcase
+      if (!(offset == WinLockAcq && passing)) begin
+        wr(w, offset, data, $urandom_range(9, 0) == 0 ? 8'($urandom) : 8'hff);
+      end
+    end
+  end
+  settle(4000);
+  // drain every lock still held
+  for (int w = 0; w < NumWindows; w++) begin
+    if (mwin[w].st == WHoldLock) begin
+      wr(w, WinLockRel, 0);
+    end
+  end
+  settle(4000);
+  report_states();
+endtask
+
+function automatic void report_states();
+  foreach (mreg[i]) begin
+    hit($sformatf("final_%s", mreg[i].st.name()));
+  end
+endfunction
+
+function automatic void report_cover();
+  foreach (cover_count[name]) begin
+    $display("  cover %-40s %0d", name, cover_count[name]);
+  end
+endfunction
+
+// cover points a directed test must reach, as one space-separated list
+task automatic require_cover(string names);
+  string name;
+  name = "";
+  for (int i = 0; i <= names.len(); i++) begin
+    if (i == names.len() || names[i] == " ") begin
+      if (name.len() != 0 && hits(name) == 0) begin
+        report_cover();
+        fail($sformatf("cover point %s not reached", name));
+      end
+      name = "";
+    end else begin
+      name = {name, names[i]};
+    end
+  end
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "smoke": begin
+      test_smoke();
+      require_cover("wait_read_complete next_waiting_to_held release_by_rel next_releasing_to_free_by_rel_done");
+    end
+    "fwd_orders": begin
+      test_fwd_orders();
+      require_cover("fwd_in_MWaiting fwd_in_MHeld fwd_after_rel_sent release_to_successor grant_after_fwd stat next_releasing_to_free_by_grant");
+    end
+    "nack": begin
+      test_nack();
+      require_cover("next_waiting_to_backoff next_backoff_to_waiting");
+    end
+    "refusals": begin
+      test_refusals();
+      require_cover("status_StDupLock status_StNoNext status_StNotHeld status_StMisuse launch_refused_WPending launch_refused_WHoldLock launch_without_strobe window_slverr page_slverr");
+    end
+    "stat": begin
+      test_stat();
+      require_cover("stat acquire_stalled_by_stat");
+    end
+    "backpressure": test_backpressure();
+    "reset_release": begin
+      test_reset_states(1'b0);
+      require_cover("reset_in_MHeld reset_in_MWaiting reset_in_MBackoff reset_in_MReleasing next_abandoned_to_releasing next_abandoned_to_free_by_nack next_backoff_to_free reset_held_release_policy recovery_done");
+    end
+    "reset_poison": begin
+      test_reset_states(1'b1);
+      require_cover("reset_held_poison_policy recovery_done");
+    end
+    "reset_abandoned": begin
+      test_reset_abandoned();
+      require_cover("fwd_in_MAbandoned reset_in_MAbandoned next_backoff_to_free");
+    end
+    "generation": begin
+      test_generation();
+      require_cover("old_generation_dropped");
+    end
+    "window_ops": begin
+      test_window_ops();
+      require_cover("launch_refused_WHoldRange range_held range_abort window_rsp_MsgErrRsp window_rsp_MsgRangeRsp");
+    end
+    "irq_wait": begin
+      test_irq_wait();
+      require_cover("wait_read_irq_release");
+    end
+    "self_handoff": begin
+      test_self_handoff();
+      require_cover("self_handoff");
+    end
+`ifdef AGENT_TILE
+    "bursts": test_bursts();
+`endif
+    "random": test_random(3000);
+    "random_long": test_random(12000);
+    default: fail($sformatf("no test named %s", name));
+  endcase
+endtask

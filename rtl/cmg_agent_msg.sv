@@ -1,0 +1,178 @@
+module cmg_agent_msg
+  import cmg_pkg::*;
+#(
+    parameter type req_flit_t = cmg_req_flit_t,
+    parameter type fwd_flit_t = cmg_fwd_flit_t,
+    parameter type rsp_flit_t = cmg_rsp_flit_t,
+    parameter int unsigned ReqDepth = 4,
+    parameter int unsigned RspDepth = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // launches, written in the cycle of the register write
+    input  logic      window_req_valid_i,
+    input  req_flit_t window_req_i,
+    input  logic      lock_req_valid_i,
+    input  req_flit_t lock_req_i,
+    input  logic      lock_rsp_valid_i,
+    input  rsp_flit_t lock_rsp_i,
+    output logic      req_space_o,
+    output logic      rsp_space_o,
+
+    // deferred senders, in falling priority
+    input  logic      defer_req_valid_i,
+    input  req_flit_t defer_req_i,
+    output logic      defer_req_taken_o,
+    input  logic      purge_valid_i,
+    input  req_flit_t purge_i,
+    output logic      purge_taken_o,
+    input  logic      stat_valid_i,
+    input  req_flit_t stat_i,
+    output logic      stat_taken_o,
+    input  logic      defer_rsp_valid_i,
+    input  rsp_flit_t defer_rsp_i,
+    output logic      defer_rsp_taken_o,
+
+    // injection of an ACQ
+    output logic             acq_sent_o,
+    output logic [NextW-1:0] acq_sent_index_o,
+
+    // network side
+    output logic      req_valid_o,
+    input  logic      req_ready_i,
+    output req_flit_t req_o,
+    output logic      rsp_out_valid_o,
+    input  logic      rsp_out_ready_i,
+    output rsp_flit_t rsp_out_o,
+    input  logic      fwd_valid_i,
+    output logic      fwd_ready_o,
+    input  fwd_flit_t fwd_i,
+    input  logic      rsp_in_valid_i,
+    output logic      rsp_in_ready_o,
+    input  rsp_flit_t rsp_in_i,
+
+    // receive dispatch
+    output logic      next_fwd_valid_o,
+    output fwd_flit_t next_fwd_o,
+    output logic      next_rsp_valid_o,
+    output logic      window_rsp_valid_o,
+    output rsp_flit_t rsp_o,
+    output logic      purge_done_o
+);
+
+  logic      req_push;
+  req_flit_t req_push_data;
+  logic      rsp_push;
+  rsp_flit_t rsp_push_data;
+
+  // request class, launches first and STAT last
+  always_comb begin
+    defer_req_taken_o = 1'b0;
+    purge_taken_o = 1'b0;
+    stat_taken_o = 1'b0;
+    req_push = 1'b1;
+    if (window_req_valid_i) begin
+      req_push_data = window_req_i;
+    end else if (lock_req_valid_i) begin
+      req_push_data = lock_req_i;
+    end else if (defer_req_valid_i) begin
+      req_push_data = defer_req_i;
+      defer_req_taken_o = req_space_o;
+    end else if (purge_valid_i) begin
+      req_push_data = purge_i;
+      purge_taken_o = req_space_o;
+    end else begin
+      req_push_data = stat_i;
+      stat_taken_o = req_space_o && stat_valid_i;
+      req_push = stat_valid_i;
+    end
+    req_push = req_push && req_space_o;
+  end
+
+  // response class
+  always_comb begin
+    defer_rsp_taken_o = 1'b0;
+    if (lock_rsp_valid_i) begin
+      rsp_push = rsp_space_o;
+      rsp_push_data = lock_rsp_i;
+    end else begin
+      rsp_push = defer_rsp_valid_i && rsp_space_o;
+      rsp_push_data = defer_rsp_i;
+      defer_rsp_taken_o = rsp_push;
+    end
+  end
+
+  cmg_agent_queue #(
+      .Depth (ReqDepth),
+      .data_t(req_flit_t)
+  ) u_req_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(req_push),
+      .push_ready_o(req_space_o),
+      .push_data_i (req_push_data),
+      .pop_valid_o (req_valid_o),
+      .pop_ready_i (req_ready_i),
+      .pop_data_o  (req_o)
+  );
+
+  cmg_agent_queue #(
+      .Depth (RspDepth),
+      .data_t(rsp_flit_t)
+  ) u_rsp_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(rsp_push),
+      .push_ready_o(rsp_space_o),
+      .push_data_i (rsp_push_data),
+      .pop_valid_o (rsp_out_valid_o),
+      .pop_ready_i (rsp_out_ready_i),
+      .pop_data_o  (rsp_out_o)
+  );
+
+  assign acq_sent_o = req_valid_o && req_ready_i && req_o.hdr.mtype == MsgAcq;
+  assign acq_sent_index_o = req_o.hdr.tag[NextW-1:0];
+
+  // receive dispatch, both inputs are always sunk
+  assign fwd_ready_o = 1'b1;
+  assign rsp_in_ready_o = 1'b1;
+  assign next_fwd_valid_o = fwd_valid_i;
+  assign next_fwd_o = fwd_i;
+  assign rsp_o = rsp_in_i;
+  assign next_rsp_valid_o = rsp_in_valid_i &&
+      rsp_in_i.hdr.mtype inside {MsgGrant, MsgRelDone, MsgNack};
+  assign purge_done_o = rsp_in_valid_i && rsp_in_i.hdr.mtype == MsgPurgeDone;
+  assign window_rsp_valid_o = rsp_in_valid_i &&
+      rsp_in_i.hdr.mtype inside {MsgAmoRsp, MsgWaitRsp, MsgRangeRsp, MsgBarrierRsp, MsgErrRsp};
+
+  // assertions
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(window_req_valid_i && lock_req_valid_i))
+  else $error("two launches in one cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      window_req_valid_i || lock_req_valid_i |-> req_space_o)
+  else $error("request launch without queue space");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lock_rsp_valid_i |-> rsp_space_o)
+  else $error("handoff GRANT launch without queue space");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_valid_i |-> fwd_i.hdr.mtype == MsgFwd)
+  else $error("forward class carries %s", fwd_i.hdr.mtype.name());
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_in_valid_i |-> next_rsp_valid_o || purge_done_o || window_rsp_valid_o)
+  else $error("response type %s has no receiver", rsp_in_i.hdr.mtype.name());
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_o |-> cmg_msg_class(
+      req_o.hdr.mtype
+  ) == ClassReq)
+  else $error("request queue carries %s", req_o.hdr.mtype.name());
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_out_valid_o |-> rsp_out_o.hdr.mtype == MsgGrant)
+  else $error("response output carries %s", rsp_out_o.hdr.mtype.name());
+`endif
+
+endmodule

@@ -1,0 +1,428 @@
+module cmg_agent_next
+  import cmg_pkg::*;
+#(
+    parameter cmg_cfg_t Cfg = CmgCfgSmall,
+    parameter type req_flit_t = cmg_req_flit_t,
+    parameter type fwd_flit_t = cmg_fwd_flit_t,
+    parameter type rsp_flit_t = cmg_rsp_flit_t
+) (
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic         [TileIdW-1:0] tile_id_i,
+    input cmg_csr_cfg_t               csr_cfg_i,
+
+    // acquire launch
+    input  logic [LockAddrW-1:0] acq_addr_i,
+    input  logic [  WindowW-1:0] acq_window_i,
+    input  logic                 acq_fire_i,
+    output logic                 acq_dup_o,
+    output logic                 acq_has_free_o,
+    output logic                 acq_can_alloc_o,
+    output logic [    NextW-1:0] acq_index_o,
+
+    // release launch
+    input  logic [NextW-1:0] rel_index_i,
+    input  logic             rel_clear_i,
+    input  logic             rel_fire_i,
+    output logic             rel_handoff_o,
+
+    // launch messages, written straight into the class queues
+    output logic      launch_req_valid_o,
+    output req_flit_t launch_req_o,
+    output logic      launch_rsp_valid_o,
+    output rsp_flit_t launch_rsp_o,
+
+    // deferred messages
+    output logic      defer_req_valid_o,
+    output req_flit_t defer_req_o,
+    input  logic      defer_req_taken_i,
+    output logic      stat_valid_o,
+    output req_flit_t stat_o,
+    input  logic      stat_taken_i,
+    output logic      defer_rsp_valid_o,
+    output rsp_flit_t defer_rsp_o,
+    input  logic      defer_rsp_taken_i,
+
+    // injection of an ACQ, starts the wait count
+    input logic             acq_sent_i,
+    input logic [NextW-1:0] acq_sent_index_i,
+
+    // received messages
+    input logic      fwd_valid_i,
+    input fwd_flit_t fwd_i,
+    input logic      rsp_valid_i,
+    input rsp_flit_t rsp_i,
+
+    // window completion on GRANT
+    output logic               grant_valid_o,
+    output logic [WindowW-1:0] grant_window_o,
+    output logic               grant_poison_o,
+
+    // tile reset
+    input  logic release_all_i,
+    output logic busy_o
+);
+
+  localparam int unsigned LockWordW = LockAddrW - 3;
+  localparam int unsigned BackoffW = $bits(csr_cfg_i.nack_backoff);
+
+  typedef enum logic [2:0] {
+    NextFree,
+    NextWaiting,
+    NextBackoff,
+    NextHeld,
+    NextReleasing,
+    NextAbandoned
+  } next_state_e;
+
+  typedef struct packed {
+    next_state_e          state;
+    logic [LockWordW-1:0] word;
+    logic [WindowW-1:0]   window;
+    logic                 succ_valid;
+    logic [TileIdW-1:0]   succ_tile;
+    logic [NextW-1:0]     succ_next;
+    logic                 poison;
+    logic                 send_acq;
+    logic                 send_rel;
+    logic                 send_grant;
+    logic                 send_stat;
+    logic                 counting;
+    logic [StatW-1:0]     wait_cycles;
+    logic [BackoffW-1:0]  backoff;
+  } next_reg_t;
+
+  next_reg_t               regs_q          [NumNext];
+  next_reg_t               regs_d          [NumNext];
+
+  logic      [NumNext-1:0] dup_match;
+  logic      [NumNext-1:0] free_vec;
+  logic      [NumNext-1:0] alloc_vec;
+  logic      [NumNext-1:0] defer_req_vec;
+  logic      [NumNext-1:0] defer_rsp_vec;
+  logic      [NumNext-1:0] stat_vec;
+  logic      [  NextW-1:0] defer_req_index;
+  logic      [  NextW-1:0] defer_rsp_index;
+  logic      [  NextW-1:0] stat_index;
+  logic      [  NextW-1:0] fwd_index;
+  logic      [  NextW-1:0] rsp_index;
+  cmg_fwd_t                fwd_payload;
+  cmg_rsp_t                rsp_payload;
+  logic                    fwd_unexpected;
+  logic                    rsp_unexpected;
+
+  assign fwd_index   = fwd_i.hdr.tag[NextW-1:0];
+  assign rsp_index   = rsp_i.hdr.tag[NextW-1:0];
+  assign fwd_payload = cmg_fwd_t'(fwd_i.payload);
+  assign rsp_payload = cmg_rsp_t'(rsp_i.payload);
+
+  // register summaries
+  always_comb begin
+    for (int unsigned i = 0; i < NumNext; i++) begin
+      dup_match[i] = regs_q[i].word == acq_addr_i[LockAddrW-1:3] &&
+          regs_q[i].state inside {NextWaiting, NextBackoff, NextHeld, NextAbandoned};
+      free_vec[i] = regs_q[i].state == NextFree;
+      alloc_vec[i] = free_vec[i] && !regs_q[i].send_stat;
+      defer_req_vec[i] = regs_q[i].send_acq || regs_q[i].send_rel;
+      defer_rsp_vec[i] = regs_q[i].send_grant;
+      stat_vec[i] = regs_q[i].send_stat;
+    end
+  end
+
+  // lowest index first
+  always_comb begin
+    acq_index_o = '0;
+    defer_req_index = '0;
+    defer_rsp_index = '0;
+    stat_index = '0;
+    for (int i = NumNext - 1; i >= 0; i--) begin
+      if (alloc_vec[i]) begin
+        acq_index_o = NextW'(i);
+      end
+      if (defer_req_vec[i]) begin
+        defer_req_index = NextW'(i);
+      end
+      if (defer_rsp_vec[i]) begin
+        defer_rsp_index = NextW'(i);
+      end
+      if (stat_vec[i]) begin
+        stat_index = NextW'(i);
+      end
+    end
+  end
+
+  assign acq_dup_o = |dup_match;
+  assign acq_has_free_o = |free_vec;
+  assign acq_can_alloc_o = |alloc_vec;
+  assign rel_handoff_o = regs_q[rel_index_i].succ_valid;
+  assign busy_o = |{defer_rsp_vec, defer_req_vec};
+
+  // message builders
+  function automatic req_flit_t lock_req(cmg_msg_e mtype, logic [LockWordW-1:0] word, logic poison,
+                                         logic [StatW-1:0] wait_cycles, logic [NextW-1:0] index);
+    req_flit_t     flit;
+    cmg_lock_req_t body;
+    body = '0;
+    body.lock_addr = {word, 3'b000};
+    body.poison = poison;
+    body.wait_cycles = wait_cycles;
+    flit = '0;
+    flit.hdr.mtype = mtype;
+    flit.hdr.dst = Cfg.slice_node[cmg_lock_slice(Cfg, {word, 3'b000})];
+    flit.hdr.src = tile_id_i;
+    flit.hdr.tag = TagW'(index);
+    flit.payload = body;
+    return flit;
+  endfunction
+
+  function automatic rsp_flit_t handoff_grant(logic [TileIdW-1:0] succ_tile,
+                                              logic [NextW-1:0] succ_next, logic poison);
+    rsp_flit_t flit;
+    cmg_rsp_t  body;
+    body = '0;
+    body.status = StOk;
+    body.poison = poison;
+    body.handoff = 1'b1;
+    flit = '0;
+    flit.hdr.mtype = MsgGrant;
+    flit.hdr.dst = cmg_tile_node(Cfg, succ_tile);
+    flit.hdr.src = tile_id_i;
+    flit.hdr.tag = TagW'(succ_next);
+    flit.payload = body;
+    return flit;
+  endfunction
+
+  // launch messages
+  always_comb begin
+    next_reg_t held;
+    held = regs_q[rel_index_i];
+    launch_req_valid_o = acq_fire_i || (rel_fire_i && !held.succ_valid);
+    launch_rsp_valid_o = rel_fire_i && held.succ_valid;
+    if (acq_fire_i) begin
+      launch_req_o = lock_req(MsgAcq, acq_addr_i[LockAddrW-1:3], 1'b0, '0, acq_index_o);
+    end else begin
+      launch_req_o = lock_req(MsgRel, held.word, held.poison && !rel_clear_i, '0, rel_index_i);
+    end
+    launch_rsp_o = handoff_grant(held.succ_tile, held.succ_next, held.poison && !rel_clear_i);
+  end
+
+  // deferred messages
+  always_comb begin
+    next_reg_t sender;
+    sender = regs_q[defer_req_index];
+    defer_req_valid_o = |defer_req_vec;
+    defer_req_o = lock_req(sender.send_acq ? MsgAcq : MsgRel, sender.word, sender.poison, '0,
+                           defer_req_index);
+
+    sender = regs_q[defer_rsp_index];
+    defer_rsp_valid_o = |defer_rsp_vec;
+    defer_rsp_o = handoff_grant(sender.succ_tile, sender.succ_next, sender.poison);
+
+    sender = regs_q[stat_index];
+    stat_valid_o = |stat_vec;
+    stat_o = lock_req(MsgStat, sender.word, 1'b0, sender.wait_cycles, stat_index);
+  end
+
+  // register updates, in the order sends, launches, recovery, forwards, responses
+  always_comb begin
+    grant_valid_o  = 1'b0;
+    grant_window_o = '0;
+    grant_poison_o = 1'b0;
+    fwd_unexpected = 1'b0;
+    rsp_unexpected = 1'b0;
+
+    for (int unsigned i = 0; i < NumNext; i++) begin
+      next_reg_t r;
+      r = regs_q[i];
+
+      // sends leaving this cycle
+      if (defer_req_taken_i && defer_req_index == NextW'(i)) begin
+        if (r.send_acq) begin
+          r.send_acq = 1'b0;
+          r.state = NextWaiting;
+        end else begin
+          r.send_rel = 1'b0;
+        end
+      end
+      if (defer_rsp_taken_i && defer_rsp_index == NextW'(i)) begin
+        r.send_grant = 1'b0;
+        r.succ_valid = 1'b0;
+        r.state = NextFree;
+      end
+      if (stat_taken_i && stat_index == NextW'(i)) begin
+        r.send_stat = 1'b0;
+      end
+
+      // wait count, from the first ACQ injection to the GRANT; the increment in the GRANT
+      // cycle is the last one
+      if (acq_sent_i && acq_sent_index_i == NextW'(i) && !r.counting) begin
+        r.counting = 1'b1;
+        r.wait_cycles = '0;
+      end else if (r.counting && r.state inside {NextWaiting, NextBackoff, NextAbandoned} &&
+                   r.wait_cycles != '1) begin
+        r.wait_cycles = r.wait_cycles + 1'b1;
+      end
+
+      // nack backoff
+      if (r.state == NextBackoff && !r.send_acq) begin
+        if (r.backoff == '0) begin
+          r.send_acq = 1'b1;
+        end else begin
+          r.backoff = r.backoff - 1'b1;
+        end
+      end
+
+      // launches
+      if (acq_fire_i && acq_index_o == NextW'(i)) begin
+        r.state = NextWaiting;
+        r.word = acq_addr_i[LockAddrW-1:3];
+        r.window = acq_window_i;
+        r.succ_valid = 1'b0;
+        r.poison = 1'b0;
+        r.counting = 1'b0;
+        r.wait_cycles = '0;
+      end
+      if (rel_fire_i && rel_index_i == NextW'(i)) begin
+        r.poison = r.poison && !rel_clear_i;
+        if (r.succ_valid) begin
+          r.succ_valid = 1'b0;
+          r.state = NextFree;
+        end else begin
+          r.state = NextReleasing;
+        end
+      end
+
+      // tile reset
+      if (release_all_i) begin
+        unique case (r.state)
+          NextHeld: begin
+            r.poison = r.poison || csr_cfg_i.poison_policy;
+            r.state = NextReleasing;
+            r.send_grant = r.succ_valid;
+            r.send_rel = !r.succ_valid;
+          end
+          NextWaiting: r.state = NextAbandoned;
+          NextBackoff: begin
+            r.send_acq = 1'b0;
+            r.state = NextFree;
+          end
+          default: ;
+        endcase
+      end
+
+      // forward names the successor
+      if (fwd_valid_i && fwd_index == NextW'(i)) begin
+        unique case (r.state)
+          NextWaiting, NextHeld, NextAbandoned: begin
+            fwd_unexpected = r.succ_valid;
+            r.succ_valid = 1'b1;
+            r.succ_tile = fwd_payload.succ_tile;
+            r.succ_next = fwd_payload.succ_next;
+          end
+          NextReleasing: begin
+            fwd_unexpected = r.send_grant;
+            r.send_rel = 1'b0;
+            r.send_grant = 1'b1;
+            r.succ_valid = 1'b1;
+            r.succ_tile = fwd_payload.succ_tile;
+            r.succ_next = fwd_payload.succ_next;
+          end
+          default: fwd_unexpected = 1'b1;
+        endcase
+      end
+
+      // responses
+      if (rsp_valid_i && rsp_index == NextW'(i)) begin
+        unique case (rsp_i.hdr.mtype)
+          MsgGrant: begin
+            r.send_stat = r.send_stat || rsp_payload.handoff;
+            if (r.state == NextWaiting) begin
+              r.state = NextHeld;
+              r.poison = rsp_payload.poison;
+              grant_valid_o = 1'b1;
+              grant_window_o = r.window;
+              grant_poison_o = rsp_payload.poison;
+            end else if (r.state == NextAbandoned) begin
+              r.poison = rsp_payload.poison || csr_cfg_i.poison_policy;
+              r.state = NextReleasing;
+              r.send_grant = r.succ_valid;
+              r.send_rel = !r.succ_valid;
+            end else begin
+              rsp_unexpected = 1'b1;
+            end
+          end
+          MsgRelDone: begin
+            rsp_unexpected = r.state != NextReleasing || r.send_rel || r.send_grant;
+            r.state = NextFree;
+          end
+          MsgNack: begin
+            rsp_unexpected = !(r.state inside {NextWaiting, NextAbandoned});
+            if (r.state == NextWaiting) begin
+              r.state   = NextBackoff;
+              r.backoff = csr_cfg_i.nack_backoff;
+            end else begin
+              r.state = NextFree;
+            end
+          end
+          default: rsp_unexpected = 1'b1;
+        endcase
+      end
+
+      regs_d[i] = r;
+    end
+  end
+
+  // the lock address and wait count carry no control meaning while FREE, so
+  // only the state and send flags are reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < NumNext; i++) begin
+        regs_q[i] <= '0;
+        regs_q[i].state <= NextFree;
+      end
+    end else begin
+      for (int unsigned i = 0; i < NumNext; i++) begin
+        regs_q[i] <= regs_d[i];
+      end
+    end
+  end
+
+  // assertions
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_valid_i |-> !fwd_unexpected)
+  else $error("FWD for NEXT register %0d in a state that expects none", fwd_index);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i |-> !rsp_unexpected)
+  else
+    $error(
+        "%s for NEXT register %0d in a state that expects none", rsp_i.hdr.mtype.name(), rsp_index
+    );
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      acq_fire_i |-> acq_can_alloc_o && !acq_dup_o && !rel_fire_i && !release_all_i)
+  else $error("acquire launched without a free NEXT register");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rel_fire_i |-> regs_q[rel_index_i].state == NextHeld && !release_all_i)
+  else $error("release launched on a NEXT register that does not hold");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      acq_sent_i |-> regs_q[acq_sent_index_i].state inside {NextWaiting, NextAbandoned})
+  else $error("ACQ injected for a NEXT register that does not wait");
+
+  for (genvar i = 0; i < NumNext; i++) begin : gen_reg_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        regs_q[i].send_acq |-> regs_q[i].state == NextBackoff)
+    else $error("NEXT register %0d resends ACQ outside backoff", i);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        regs_q[i].send_rel || regs_q[i].send_grant |-> regs_q[i].state == NextReleasing)
+    else $error("NEXT register %0d passes a lock outside RELEASING", i);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(regs_q[i].send_rel && regs_q[i].send_grant))
+    else $error("NEXT register %0d sends both REL and GRANT", i);
+  end
+`endif
+
+endmodule

@@ -13,12 +13,16 @@ BUILD_LISTS = $(sort $(wildcard dv/*/builds.lst))
 TEST_LISTS = $(sort $(wildcard dv/*/tests.lst))
 BUILD_NAMES = $(shell cat $(BUILD_LISTS) /dev/null | sed -e 's/\#.*//' | awk 'NF {print $$1}')
 
-.PHONY: all build test lint elab model clean $(addprefix build-,$(BUILD_NAMES))
+# shipped builds, checked by lint and elab
+TOPS = cmg_small cmg_large
+
+.PHONY: all build test lint elab model clean $(addprefix build-,$(BUILD_NAMES)) \
+        $(addprefix lint-,$(TOPS)) $(addprefix elab-,$(TOPS))
 
 all: lint elab test
 
 # one verilator build per line of dv/*/builds.lst: name top file.f [args]
-build-%:
+$(addprefix build-,$(BUILD_NAMES)): build-%:
 	@line=$$(cat $(BUILD_LISTS) | sed -e 's/\#.*//' | awk -v n=$* '$$1 == n'); \
 	test -n "$$line" || { echo "no build named $*"; exit 1; }; \
 	set -- $$line; name=$$1; top=$$2; flist=$$3; shift 3; \
@@ -31,6 +35,34 @@ build: $(addprefix build-,$(BUILD_NAMES))
 
 test: build
 	bash dv/run_suite.sh $(BUILD) $(TEST_LISTS)
+
+# verilator -Wall with the waivers in rtl/lint.vlt, then slang, on every build
+lint: $(addprefix lint-,$(TOPS))
+
+$(addprefix lint-,$(TOPS)): lint-%:
+	@mkdir -p $(BUILD)/lint; status=0; \
+	log=$(BUILD)/lint/$*.verilator.log; \
+	if $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f dv/cmg_sim.f --top-module $* > $$log 2>&1; \
+	then echo "lint $* verilator: clean"; \
+	else grep -v '^ ' $$log | head -60; echo "lint $* verilator: FAILED"; status=1; fi; \
+	log=$(BUILD)/lint/$*.slang.log; \
+	if $(SLANG) -Werror -f dv/cmg_sim.f --top $* > $$log 2>&1; \
+	then echo "lint $* slang: clean"; \
+	else grep -E 'error|warning' $$log | head -60; echo "lint $* slang: FAILED"; status=1; fi; \
+	exit $$status
+
+# yosys read_slang and proc, failing on latches, loops, undriven or multiply driven nets
+elab: $(addprefix elab-,$(TOPS))
+
+$(addprefix elab-,$(TOPS)): elab-%:
+	@mkdir -p $(BUILD)/elab; log=$(BUILD)/elab/$*.log; \
+	if ELAB_TOP=$* ELAB_DIR=$(BUILD)/elab $(YOSYS) -q -l $$log -c syn/elab.tcl > /dev/null 2>&1; \
+	then echo "elab $*: clean, $$(awk '$$2 == "cells" {n=$$1} END {print n}' $(BUILD)/elab/$*.stat) cells after proc"; \
+	else grep -E 'ERROR|undriven' $$log | head -40; \
+	  grep -s -A12 Warning $(BUILD)/elab/$*.check | head -80; echo "elab $*: FAILED"; exit 1; fi
+
+model:
+	$(MAKE) -C dv/murphi
 
 clean:
 	rm -rf $(BUILD)

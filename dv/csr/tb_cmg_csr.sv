@@ -1,0 +1,688 @@
+module tb_cmg_csr #(
+    parameter bit UseLarge = 1'b0
+);
+
+  import cmg_pkg::*;
+
+  localparam cmg_cfg_t Cfg = UseLarge ? CmgCfgLarge : CmgCfgSmall;
+  localparam int unsigned NumTiles = Cfg.num_tiles;
+  localparam int unsigned NumSlices = Cfg.num_slices;
+  localparam int unsigned LogDepth = 16;
+  localparam int unsigned WatchdogCycles = 200000;
+
+  // register masks from the register map
+  localparam logic [31:0] MaskLease = 32'hFFFF_FFFF;
+  localparam logic [31:0] MaskRecovery = 32'h0000_0001;
+  localparam logic [31:0] MaskBackoff = 32'h0000_FFFF;
+  localparam logic [31:0] MaskTarget = 32'h0000_003F;
+  localparam logic [31:0] MaskEccAddr = 32'h0001_FFFF;
+  localparam logic [31:0] MaskEccCtrl = 32'h8000_00FF;
+
+  logic                   clk;
+  logic                   rst_ni;
+  logic                   rst_n;
+
+  cmg_apb_req_t           apb_req;
+  cmg_apb_rsp_t           apb_rsp;
+  cmg_csr_cfg_t           cfg;
+  logic                   doorbell    [ NumTiles];
+  cmg_slice_event_t       slice_event [NumSlices];
+  logic                   init_done   [NumSlices];
+  logic                   err_valid   [NumSlices];
+  logic                   err_ready   [NumSlices];
+  cmg_err_rec_t           err_rec     [NumSlices];
+  logic                   log_valid;
+  logic                   log_pop;
+  cmg_err_rec_t           log_head;
+  logic             [7:0] log_count;
+  logic             [7:0] log_dropped;
+  logic                   err_irq;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  cmg_rst_sync #(
+      .Stages(Cfg.reset_sync_stages)
+  ) u_rst_sync (
+      .clk_i (clk),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  cmg_csr #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .apb_req_i(apb_req),
+      .apb_rsp_o(apb_rsp),
+      .cfg_o(cfg),
+      .doorbell_o(doorbell),
+      .slice_event_i(slice_event),
+      .init_done_i(init_done),
+      .log_valid_i(log_valid),
+      .log_pop_o(log_pop),
+      .log_i(log_head),
+      .log_count_i(log_count),
+      .log_dropped_i(log_dropped),
+      .err_irq_o(err_irq)
+  );
+
+  cmg_recovery_log #(
+      .Cfg  (Cfg),
+      .Depth(LogDepth)
+  ) u_log (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .err_valid_i(err_valid),
+      .err_ready_o(err_ready),
+      .err_i(err_rec),
+      .log_valid_o(log_valid),
+      .log_pop_i(log_pop),
+      .log_o(log_head),
+      .log_count_o(log_count),
+      .log_dropped_o(log_dropped)
+  );
+
+  // reference model
+  logic [31:0] model_lease;
+  logic [31:0] model_recovery;
+  logic [31:0] model_backoff;
+  logic [31:0] model_target;
+  logic [31:0] model_ecc_addr;
+  logic [31:0] model_mask_lo;
+  logic [31:0] model_mask_hi;
+  logic [31:0] model_ecc_ctrl;
+  logic [31:0] model_count[NumSlices][6];
+  logic [63:0] model_sum[NumSlices];
+  logic [31:0] model_max[NumSlices];
+  cmg_err_rec_t model_log[$];
+  int unsigned model_dropped;
+  int unsigned doorbell_seen[NumTiles];
+  int unsigned errors;
+  int unsigned transfers;
+  int unsigned cycle;
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s", reason);
+    $fatal(1, "%s", reason);
+  endtask
+
+  task automatic model_reset();
+    model_lease = '0;
+    model_recovery = '0;
+    model_backoff = 32'd16;
+    model_target = '0;
+    model_ecc_addr = '0;
+    model_mask_lo = '0;
+    model_mask_hi = '0;
+    model_ecc_ctrl = '0;
+    for (int s = 0; s < NumSlices; s++) begin
+      for (int c = 0; c < 6; c++) begin
+        model_count[s][c] = '0;
+      end
+      model_sum[s] = '0;
+      model_max[s] = '0;
+    end
+    model_log.delete();
+    model_dropped = 0;
+  endtask
+
+  function automatic logic [31:0] merge(logic [31:0] old_value, logic [31:0] data,
+                                        logic [3:0] strobe, logic [31:0] mask);
+    logic [31:0] lanes;
+    for (int b = 0; b < 4; b++) begin
+      lanes[8*b+:8] = {8{strobe[b]}};
+    end
+    return ((old_value & ~lanes) | (data & lanes)) & mask;
+  endfunction
+
+  // expected response of one access; updates the model for writes
+  typedef enum {
+    KindUndefined,
+    KindRo,
+    KindRw,
+    KindWo
+  } kind_e;
+
+  function automatic kind_e kind_of(logic [11:0] address);
+    int slice;
+    case (address)
+      12'h000, 12'h004, 12'h008, 12'h00C, 12'h040, 12'h044, 12'h048: return KindRo;
+      12'h010, 12'h014, 12'h018, 12'h01C, 12'h024, 12'h028, 12'h02C, 12'h030: return KindRw;
+      12'h020, 12'h04C, 12'h080: return KindWo;
+      default: ;
+    endcase
+    if (address >= 12'h100 && address < 12'h300 && address[1:0] == 2'b00
+        && address[5:0] <= 6'h20) begin
+      slice = (address - 12'h100) / 12'h40;
+      if (slice < NumSlices) return KindRo;
+    end
+    return KindUndefined;
+  endfunction
+
+  function automatic logic [63:0] record_bits(cmg_err_rec_t record);
+    return 64'(record);
+  endfunction
+
+  function automatic logic [31:0] model_read(logic [11:0] address);
+    int   slice;
+    logic all_done;
+    case (address)
+      12'h000: return 32'h434D_4753;
+      12'h004: return 32'h0000_0100;
+      12'h008:
+      return 32'(NumTiles) | (32'(Cfg.mesh_x) << 8) | (32'(Cfg.mesh_y) << 12)
+          | (32'(NumSlices) << 16);
+      12'h00C: begin
+        all_done = 1'b1;
+        for (int s = 0; s < NumSlices; s++) all_done &= init_done[s];
+        return {30'd0, 1'b1, all_done};
+      end
+      12'h010: return model_lease;
+      12'h014: return model_recovery;
+      12'h018: return model_backoff;
+      12'h01C: return model_target;
+      12'h024: return model_ecc_addr;
+      12'h028: return model_mask_lo;
+      12'h02C: return model_mask_hi;
+      12'h030: return model_ecc_ctrl;
+      12'h040: return {16'd0, 8'(model_dropped), 8'(model_log.size())};
+      12'h044: return model_log.size() > 0 ? record_bits(model_log[0]) [31:0] : 32'd0;
+      12'h048: return model_log.size() > 0 ? record_bits(model_log[0]) [63:32] : 32'd0;
+      default: ;
+    endcase
+    slice = (address - 12'h100) / 12'h40;
+    case (address[5:0])
+      6'h00, 6'h04, 6'h08, 6'h0C, 6'h10, 6'h14: return model_count[slice][address[5:2]];
+      6'h18: return model_sum[slice][31:0];
+      6'h1C: return model_sum[slice][63:32];
+      6'h20: return model_max[slice];
+      default: return '0;
+    endcase
+  endfunction
+
+  task automatic model_write(logic [11:0] address, logic [31:0] data, logic [3:0] strobe);
+    case (address)
+      12'h010: model_lease = merge(model_lease, data, strobe, MaskLease);
+      12'h014: model_recovery = merge(model_recovery, data, strobe, MaskRecovery);
+      12'h018: model_backoff = merge(model_backoff, data, strobe, MaskBackoff);
+      12'h01C: model_target = merge(model_target, data, strobe, MaskTarget);
+      12'h024: model_ecc_addr = merge(model_ecc_addr, data, strobe, MaskEccAddr);
+      12'h028: model_mask_lo = merge(model_mask_lo, data, strobe, MaskLease);
+      12'h02C: model_mask_hi = merge(model_mask_hi, data, strobe, MaskLease);
+      12'h030: model_ecc_ctrl = merge(model_ecc_ctrl, data, strobe, MaskEccCtrl);
+      12'h080: begin
+        if (strobe[0]) begin
+          for (int s = 0; s < NumSlices; s++) begin
+            if (data[s]) begin
+              for (int c = 0; c < 6; c++) model_count[s][c] = '0;
+              model_sum[s] = '0;
+              model_max[s] = '0;
+            end
+          end
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  // apb master
+  task automatic apb_transfer(input logic [11:0] address, input logic write,
+                              input logic [31:0] data, input logic [3:0] strobe,
+                              output logic [31:0] rdata, output logic slverr);
+    apb_req.psel = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.paddr = address;
+    apb_req.pwrite = write;
+    apb_req.pwdata = write ? data : 32'($urandom);
+    apb_req.pstrb = write ? strobe : 4'h0;
+    apb_req.pprot = 3'($urandom);
+    @(posedge clk);
+    #1;
+    apb_req.penable = 1'b1;
+    do begin
+      @(posedge clk);
+    end while (!apb_rsp.pready);
+    rdata  = apb_rsp.prdata;
+    slverr = apb_rsp.pslverr;
+    #1;
+    transfers++;
+    apb_req.psel = 1'b0;
+    apb_req.penable = 1'b0;
+    apb_req.paddr = 12'($urandom);
+    apb_req.pwrite = 1'($urandom);
+    if ($urandom_range(0, 1) == 0) begin
+      repeat ($urandom_range(1, 2)) @(posedge clk);
+      #1;
+    end
+  endtask
+
+  // one access checked against the model
+  task automatic check_access(input logic [11:0] address, input logic write,
+                              input logic [31:0] data, input logic [3:0] strobe);
+    logic [31:0] expected;
+    logic expected_error;
+    logic [31:0] rdata;
+    logic slverr;
+    kind_e kind;
+
+    kind = kind_of(address);
+    expected_error = kind == KindUndefined || (write && kind == KindRo);
+    expected = kind == KindWo || kind == KindUndefined ? 32'd0 : model_read(address);
+    apb_transfer(address, write, data, strobe, rdata, slverr);
+    if (slverr !== expected_error) begin
+      fail($sformatf(
+           "%s of 0x%03h: PSLVERR %0b, expected %0b",
+           write ? "write" : "read",
+           address,
+           slverr,
+           expected_error
+           ));
+    end
+    if (!write && !expected_error && rdata !== expected) begin
+      fail($sformatf("read of 0x%03h returned 0x%08h, expected 0x%08h", address, rdata, expected));
+    end
+    if (write && !expected_error) begin
+      model_write(address, data, strobe);
+    end
+  endtask
+
+  task automatic check_cfg();
+    @(posedge clk);
+    #1;
+    if (cfg.lease_limit !== model_lease || cfg.poison_policy !== model_recovery[0]
+        || cfg.nack_backoff !== model_backoff[15:0] || cfg.err_target !== model_target[5:0]
+        || cfg.ecc_addr !== model_ecc_addr[16:0]
+        || cfg.ecc_mask !== {model_ecc_ctrl[7:0], model_mask_hi, model_mask_lo}
+        || cfg.ecc_arm !== model_ecc_ctrl[31]) begin
+      fail("configuration output differs from the registers");
+    end
+  endtask
+
+  // address picks
+  function automatic logic [11:0] pick_address();
+    int unsigned choice;
+    choice = $urandom_range(0, 9);
+    if (choice < 5) begin
+      return 12'h000 + 12'(4 * $urandom_range(0, 20));
+    end
+    if (choice < 8) begin
+      return 12'h100 + 12'(12'h40 * $urandom_range(0, 7)) + 12'(4 * $urandom_range(0, 10));
+    end
+    if (choice < 9) begin
+      return 12'h080 + 12'(4 * $urandom_range(0, 3));
+    end
+    return 12'($urandom);
+  endfunction
+
+  // stimulus on the slice side
+  bit events_on;
+  bit records_on;
+  int unsigned records_left;
+  int unsigned offered;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WatchdogCycles) begin
+      fail("watchdog expired");
+    end
+  end
+
+  // counts events as they are offered, one per cycle
+  always @(posedge clk) begin
+    #1;
+    for (int s = 0; s < NumSlices; s++) begin
+      cmg_slice_event_t next;
+      next = '0;
+      if (events_on && rst_n) begin
+        next.acq = $urandom_range(0, 2) == 0;
+        next.acq_contended = $urandom_range(0, 3) == 0;
+        next.range_blocked = $urandom_range(0, 4) == 0;
+        next.amo = $urandom_range(0, 1) == 0;
+        next.wait_op = $urandom_range(0, 5) == 0;
+        next.barrier = $urandom_range(0, 6) == 0;
+        next.wait_valid = $urandom_range(0, 2) == 0;
+        next.wait_cycles = $urandom_range(0, 9) == 0 ? $urandom : 32'($urandom_range(0, 300));
+        if (next.acq && model_count[s][0] != '1) model_count[s][0]++;
+        if (next.acq_contended && model_count[s][1] != '1) model_count[s][1]++;
+        if (next.range_blocked && model_count[s][2] != '1) model_count[s][2]++;
+        if (next.amo && model_count[s][3] != '1) model_count[s][3]++;
+        if (next.wait_op && model_count[s][4] != '1) model_count[s][4]++;
+        if (next.barrier && model_count[s][5] != '1) model_count[s][5]++;
+        if (next.wait_valid) begin
+          logic [64:0] sum;
+          sum = {1'b0, model_sum[s]} + 65'(next.wait_cycles);
+          model_sum[s] = sum[64] ? '1 : sum[63:0];
+          if (next.wait_cycles > model_max[s]) model_max[s] = next.wait_cycles;
+        end
+      end
+      slice_event[s] = next;
+    end
+  end
+
+  // error records; a record is taken on its handshake and dropped when the log is full
+  // handshakes are sampled at the falling edge, away from the flop updates
+  logic taken[NumSlices];
+
+  // The funnel order between slices is free, so the model takes it from the
+  // funnel output and checks that every record is the oldest one pending from
+  // some slice.
+  logic pop_seen;
+  logic staged;
+  cmg_err_rec_t staged_record;
+  cmg_err_rec_t accepted[NumSlices][$];
+
+  always @(negedge clk) begin
+    for (int s = 0; s < NumSlices; s++) begin
+      taken[s] = err_valid[s] && err_ready[s];
+    end
+    pop_seen = apb_req.psel && apb_req.penable && apb_rsp.pready && apb_req.pwrite
+        && apb_req.paddr == 12'h04C;
+    staged = u_log.stage_valid_q;
+    staged_record = u_log.stage_rec_q;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NumSlices; s++) accepted[s].delete();
+    end else begin
+      int unsigned size;
+      logic popped;
+      logic matched;
+      size   = model_log.size();
+      popped = pop_seen && size > 0;
+      if (popped) void'(model_log.pop_front());
+      if (staged) begin
+        matched = 1'b0;
+        for (int s = 0; s < NumSlices; s++) begin
+          if (!matched && accepted[s].size() > 0 && accepted[s][0] == staged_record) begin
+            matched = 1'b1;
+            void'(accepted[s].pop_front());
+          end
+        end
+        if (!matched) fail("funnel passed a record no slice sent, or out of order");
+        if (size < LogDepth || popped) begin
+          model_log.push_back(staged_record);
+        end else if (model_dropped < 255) begin
+          model_dropped++;
+        end
+      end
+      for (int s = 0; s < NumSlices; s++) begin
+        if (taken[s]) begin
+          accepted[s].push_back(err_rec[s]);
+          records_left--;
+        end
+      end
+    end
+    #1;
+    offered = 0;
+    for (int s = 0; s < NumSlices; s++) begin
+      if (err_valid[s] && !taken[s] && rst_n) offered++;
+    end
+    for (int s = 0; s < NumSlices; s++) begin
+      if (!err_valid[s] || taken[s] || !rst_n) begin
+        err_valid[s] = records_on && records_left > offered && rst_n && $urandom_range(0, 2) == 0;
+        if (err_valid[s]) offered++;
+        err_rec[s] = cmg_err_rec_t'({$urandom, $urandom});
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int t = 0; t < NumTiles; t++) begin
+      if (doorbell[t]) doorbell_seen[t]++;
+    end
+    if (rst_n && err_irq !== (log_count != 0)) begin
+      fail("err_irq differs from a non-empty log");
+    end
+  end
+
+  task automatic quiet(int unsigned cycles);
+    events_on = 1'b0;
+    repeat (cycles) @(posedge clk);
+    #1;
+  endtask
+
+  function automatic bit records_pending();
+    for (int s = 0; s < NumSlices; s++) begin
+      if (accepted[s].size() > 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic wait_records();
+    while (records_left > 0 || records_pending()) @(posedge clk);
+    records_on = 1'b0;
+    repeat (4) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic apply_reset(int unsigned cycles);
+    rst_ni = 1'b0;
+    #1;
+    if (apb_rsp.pready !== 1'b0) fail("PREADY high with rst_ni low");
+    repeat (cycles) @(posedge clk);
+    #1;
+    model_reset();
+    rst_ni = 1'b1;
+  endtask
+
+  // tests
+  task automatic test_registers();
+    logic [31:0] rdata;
+    logic slverr;
+
+    // every defined and some undefined addresses, read and written
+    for (int a = 0; a < 12'h300; a += 4) begin
+      check_access(12'(a), 1'b0, '0, '0);
+    end
+    for (int a = 0; a < 12'h300; a += 4) begin
+      if (12'(a) != 12'h080 && 12'(a) != 12'h04C) begin
+        check_access(12'(a), 1'b1, $urandom, 4'($urandom));
+        check_cfg();
+      end
+    end
+    for (int i = 0; i < 2000; i++) begin
+      logic [11:0] address;
+      address = pick_address();
+      if (address == 12'h04C || address == 12'h080) continue;
+      check_access(address, 1'($urandom), $urandom, 4'($urandom));
+      if (apb_req.pwrite) check_cfg();
+    end
+
+    // doorbells, including tiles beyond the build
+    for (int i = 0; i < 40; i++) begin
+      int unsigned tile;
+      tile = $urandom_range(0, 63);
+      for (int t = 0; t < NumTiles; t++) doorbell_seen[t] = 0;
+      apb_transfer(12'h020, 1'b1, {$urandom, 6'(tile)} & 32'hFFFF_FF3F | 32'(tile), 4'hF, rdata,
+                   slverr);
+      if (slverr) fail("doorbell write answered PSLVERR");
+      repeat (3) @(posedge clk);
+      #1;
+      for (int t = 0; t < NumTiles; t++) begin
+        if (doorbell_seen[t] != (t == tile ? 1 : 0)) begin
+          fail($sformatf(
+               "doorbell for tile %0d gave %0d pulses at tile %0d", tile, doorbell_seen[t], t));
+        end
+      end
+    end
+
+    // init status follows every slice
+    for (int i = 0; i < 10; i++) begin
+      for (int s = 0; s < NumSlices; s++) init_done[s] = $urandom_range(0, 3) != 0;
+      repeat (3) @(posedge clk);
+      #1;
+      check_access(12'h00C, 1'b0, '0, '0);
+    end
+  endtask
+
+  task automatic read_counters();
+    for (int s = 0; s < NumSlices; s++) begin
+      for (int a = 0; a <= 12'h20; a += 4) begin
+        check_access(12'h100 + 12'(s * 12'h40) + 12'(a), 1'b0, '0, '0);
+      end
+    end
+  endtask
+
+  task automatic test_counters();
+    for (int round = 0; round < 6; round++) begin
+      events_on = 1'b1;
+      repeat ($urandom_range(50, 400)) @(posedge clk);
+      quiet(4);
+      read_counters();
+      if (round % 2 == 1) begin
+        logic [31:0] clear;
+        clear = $urandom;
+        check_access(12'h080, 1'b1, clear, 4'($urandom_range(0, 15)));
+        read_counters();
+      end
+    end
+
+    // saturation, from counters preset near the top
+    for (int s = 0; s < NumSlices; s++) begin
+      for (int c = 0; c < 6; c++) begin
+        dut.count_q[s][c] = 32'hFFFF_FFF0;
+        model_count[s][c] = 32'hFFFF_FFF0;
+      end
+      dut.wait_sum_q[s] = 64'hFFFF_FFFF_FFF0_0000;
+      model_sum[s] = 64'hFFFF_FFFF_FFF0_0000;
+    end
+    events_on = 1'b1;
+    repeat (200) @(posedge clk);
+    quiet(4);
+    read_counters();
+    for (int s = 0; s < NumSlices; s++) begin
+      if (model_count[s][0] != '1 || model_sum[s] != '1) fail("saturation not reached");
+    end
+    check_access(12'h080, 1'b1, '1, 4'h1);
+    read_counters();
+  endtask
+
+  task automatic drain_log(int unsigned pops);
+    for (int i = 0; i < pops; i++) begin
+      check_access(12'h040, 1'b0, '0, '0);
+      check_access(12'h044, 1'b0, '0, '0);
+      check_access(12'h048, 1'b0, '0, '0);
+      check_access(12'h04C, 1'b1, $urandom, 4'($urandom));
+    end
+    check_access(12'h040, 1'b0, '0, '0);
+  endtask
+
+  task automatic test_errlog();
+    for (int round = 0; round < 8; round++) begin
+      records_left = round == 7 ? 300 : $urandom_range(1, 24);
+      records_on   = 1'b1;
+      wait_records();
+      drain_log($urandom_range(1, 20));
+    end
+
+    // pops while records keep arriving, with the log near full
+    for (int round = 0; round < 4; round++) begin
+      records_left = 60;
+      records_on   = 1'b1;
+      drain_log(30);
+      wait_records();
+    end
+    drain_log(LogDepth + 1);
+    if (model_dropped != 255) fail("dropped count did not reach saturation");
+    if (log_count != 0) fail("log not empty at the end");
+  endtask
+
+  task automatic test_reset();
+    logic [31:0] rdata;
+    logic slverr;
+
+    for (int round = 0; round < 4; round++) begin
+      events_on = 1'b1;
+      records_left = 40;
+      records_on = 1'b1;
+      for (int i = 0; i < 20; i++) begin
+        logic [11:0] address;
+        address = pick_address();
+        if (address == 12'h04C || address == 12'h080) continue;
+        check_access(address, 1'b1, $urandom, 4'hF);
+      end
+
+      // reset in mid-traffic, the next transfer starting the cycle it ends
+      events_on  = 1'b0;
+      records_on = 1'b0;
+      fork
+        apply_reset($urandom_range(1, 5));
+        begin
+          @(posedge clk);
+          #2;
+          for (int s = 0; s < NumSlices; s++) err_valid[s] = 1'b0;
+        end
+      join
+      records_left = 0;
+      check_access(12'h018, 1'b0, '0, '0);
+      check_access(12'h018, 1'b1, 32'h0000_1234, 4'h3);
+      check_access(12'h018, 1'b0, '0, '0);
+      check_access(12'h040, 1'b0, '0, '0);
+      read_counters();
+      check_cfg();
+    end
+
+    // a transfer already in its setup phase when reset ends waits for PREADY
+    rst_ni = 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    model_reset();
+    rst_ni = 1'b1;
+    check_access(12'h000, 1'b0, '0, '0);
+    apb_transfer(12'h010, 1'b1, 32'hCAFE_0001, 4'hF, rdata, slverr);
+    if (slverr) fail("write after reset answered PSLVERR");
+    model_write(12'h010, 32'hCAFE_0001, 4'hF);
+    check_access(12'h010, 1'b0, '0, '0);
+  endtask
+
+  // pready stays low until the synchronized reset ends
+  always @(negedge clk) begin
+    if (!rst_n && apb_rsp.pready) fail("PREADY high while the synchronized reset is low");
+  end
+
+  initial begin
+    string test;
+    int unsigned seed;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test)) test = "registers";
+    void'($urandom(seed));
+
+    apb_req = '0;
+    rst_ni = 1'b0;
+    events_on = 1'b0;
+    records_on = 1'b0;
+    records_left = 0;
+    transfers = 0;
+    cycle = 0;
+    for (int s = 0; s < NumSlices; s++) begin
+      init_done[s] = 1'b1;
+      err_valid[s] = 1'b0;
+      err_rec[s] = '0;
+      slice_event[s] = '0;
+    end
+    for (int t = 0; t < NumTiles; t++) doorbell_seen[t] = 0;
+    model_reset();
+    repeat (3) @(posedge clk);
+    #1;
+    rst_ni = 1'b1;
+
+    case (test)
+      "registers": test_registers();
+      "counters": test_counters();
+      "errlog": test_errlog();
+      "reset": test_reset();
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+
+    $display("%0d transfers, %0d cycles", transfers, cycle);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

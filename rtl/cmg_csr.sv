@@ -1,0 +1,384 @@
+module cmg_csr #(
+    parameter cmg_pkg::cmg_cfg_t Cfg = cmg_pkg::CmgCfgSmall,
+    parameter type apb_req_t = cmg_pkg::cmg_apb_req_t,
+    parameter type apb_rsp_t = cmg_pkg::cmg_apb_rsp_t
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  apb_req_t                        apb_req_i,
+    output apb_rsp_t                        apb_rsp_o,
+    output cmg_pkg::cmg_csr_cfg_t           cfg_o,
+    output logic                            doorbell_o   [ Cfg.num_tiles],
+    input  cmg_pkg::cmg_slice_event_t       slice_event_i[Cfg.num_slices],
+    input  logic                            init_done_i  [Cfg.num_slices],
+    input  logic                            log_valid_i,
+    output logic                            log_pop_o,
+    input  cmg_pkg::cmg_err_rec_t           log_i,
+    input  logic                      [7:0] log_count_i,
+    input  logic                      [7:0] log_dropped_i,
+    output logic                            err_irq_o
+);
+
+  import cmg_pkg::*;
+
+  localparam int unsigned NumTiles = Cfg.num_tiles;
+  localparam int unsigned NumSlices = Cfg.num_slices;
+  localparam int unsigned RegW = 32;
+  localparam int unsigned StrbW = RegW / 8;
+  localparam int unsigned SumW = 2 * StatW;
+  localparam int unsigned SliceFieldW = ApbAddrW - 6;
+  localparam int unsigned SliceFirst = 32'(CsrSliceBase) >> 6;
+  localparam int unsigned SliceIndexW = NumSlices > 1 ? $clog2(NumSlices) : 1;
+  localparam int unsigned EccCheckW = 8;
+
+  // event counters in register order
+  typedef enum logic [2:0] {
+    CountAcq,
+    CountAcqContended,
+    CountRangeBlocked,
+    CountAmo,
+    CountWait,
+    CountBarrier
+  } count_e;
+
+  localparam int unsigned NumCounts = 6;
+
+  localparam logic [RegW-1:0] BuildValue = {
+    12'd0, 4'(Cfg.num_slices), 4'(Cfg.mesh_y), 4'(Cfg.mesh_x), 8'(Cfg.num_tiles)
+  };
+
+  function automatic logic [RegW-1:0] merge(logic [RegW-1:0] old_value, logic [RegW-1:0] new_value,
+                                            logic [StrbW-1:0] strobe);
+    logic [RegW-1:0] result;
+    for (int unsigned b = 0; b < StrbW; b++) begin
+      result[8*b+:8] = strobe[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+    end
+    return result;
+  endfunction
+
+  // apb phases
+  logic setup;
+  logic access;
+  logic write_fire;
+
+  // The response is decoded in the setup cycle and registered, so the access
+  // cycle drives PRDATA and PSLVERR from flops. PREADY is the synchronized
+  // reset itself, and a transfer stalled by reset is decoded again in every
+  // stalled cycle, which is why the response flops have no reset.
+  assign setup  = apb_req_i.psel && !(apb_req_i.penable && rst_ni);
+  assign access = apb_req_i.psel && apb_req_i.penable && rst_ni;
+
+  // registers
+  logic             [       RegW-1:0] lease_limit_q;
+  logic                               poison_policy_q;
+  logic             [           15:0] nack_backoff_q;
+  logic             [    TileIdW-1:0] err_target_q;
+  logic             [  SyncAddrW-1:0] ecc_addr_q;
+  logic             [       RegW-1:0] ecc_mask_lo_q;
+  logic             [       RegW-1:0] ecc_mask_hi_q;
+  logic             [  EccCheckW-1:0] ecc_check_q;
+  logic                               ecc_arm_q;
+  logic                               init_done_q;
+
+  // counters
+  cmg_slice_event_t                   event_q         [NumSlices];
+  logic             [       RegW-1:0] count_q         [NumSlices] [NumCounts];
+  logic             [       SumW-1:0] wait_sum_q      [NumSlices];
+  logic             [      StatW-1:0] wait_max_q      [NumSlices];
+  logic             [  NumSlices-1:0] counter_clear;
+
+  // address decode
+  logic             [   ApbAddrW-1:0] address;
+  logic             [SliceFieldW-1:0] slice_field;
+  logic             [            5:0] slice_offset;
+  logic                               slice_hit;
+  logic             [SliceIndexW-1:0] slice_index;
+  logic             [       RegW-1:0] slice_data;
+  logic                               slice_defined;
+  logic             [       RegW-1:0] read_data;
+  logic                               defined;
+  logic                               writable;
+  logic                               readable;
+
+  assign address = apb_req_i.paddr;
+  assign slice_field = address[ApbAddrW-1:6];
+  assign slice_offset = address[5:0];
+  assign slice_hit = slice_field >= SliceFieldW'(SliceFirst)
+      && slice_field < SliceFieldW'(SliceFirst + NumSlices);
+  assign slice_index = SliceIndexW'(slice_field - SliceFieldW'(SliceFirst));
+
+  always_comb begin
+    slice_data = '0;
+    slice_defined = 1'b1;
+    case (slice_offset)
+      CntAcq: slice_data = count_q[slice_index][CountAcq];
+      CntAcqContended: slice_data = count_q[slice_index][CountAcqContended];
+      CntRangeBlocked: slice_data = count_q[slice_index][CountRangeBlocked];
+      CntAmo: slice_data = count_q[slice_index][CountAmo];
+      CntWait: slice_data = count_q[slice_index][CountWait];
+      CntBarrier: slice_data = count_q[slice_index][CountBarrier];
+      CntWaitSumLo: slice_data = wait_sum_q[slice_index][RegW-1:0];
+      CntWaitSumHi: slice_data = wait_sum_q[slice_index][SumW-1:RegW];
+      CntWaitMax: slice_data = wait_max_q[slice_index];
+      default: slice_defined = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    read_data = '0;
+    defined   = 1'b1;
+    writable  = 1'b0;
+    readable  = 1'b1;
+    case (address)
+      CsrId: read_data = CmgIdValue;
+      CsrVersion: read_data = CmgVersionValue;
+      CsrBuild: read_data = BuildValue;
+      CsrInitStatus: read_data = RegW'({1'b1, init_done_q});
+      CsrLeaseLimit: begin
+        read_data = lease_limit_q;
+        writable  = 1'b1;
+      end
+      CsrRecovery: begin
+        read_data = RegW'(poison_policy_q);
+        writable  = 1'b1;
+      end
+      CsrNackBackoff: begin
+        read_data = RegW'(nack_backoff_q);
+        writable  = 1'b1;
+      end
+      CsrErrTarget: begin
+        read_data = RegW'(err_target_q);
+        writable  = 1'b1;
+      end
+      CsrDoorbell: begin
+        writable = 1'b1;
+        readable = 1'b0;
+      end
+      CsrEccAddr: begin
+        read_data = RegW'(ecc_addr_q);
+        writable  = 1'b1;
+      end
+      CsrEccMaskLo: begin
+        read_data = ecc_mask_lo_q;
+        writable  = 1'b1;
+      end
+      CsrEccMaskHi: begin
+        read_data = ecc_mask_hi_q;
+        writable  = 1'b1;
+      end
+      CsrEccCtrl: begin
+        read_data = {ecc_arm_q, 23'd0, ecc_check_q};
+        writable  = 1'b1;
+      end
+      CsrErrLogStatus: read_data = {16'd0, log_dropped_i, log_count_i};
+      CsrErrLogData0: read_data = RegW'(log_i);
+      CsrErrLogData1: read_data = RegW'(64'(log_i) >> RegW);
+      CsrErrLogPop: begin
+        writable = 1'b1;
+        readable = 1'b0;
+      end
+      CsrCounterClear: begin
+        writable = 1'b1;
+        readable = 1'b0;
+      end
+      default: begin
+        read_data = slice_data;
+        defined   = slice_hit && slice_defined;
+      end
+    endcase
+  end
+
+  // response registers
+  logic [RegW-1:0] rdata_q;
+  logic            slverr_q;
+
+  always_ff @(posedge clk_i) begin
+    if (setup) begin
+      rdata_q  <= apb_req_i.pwrite || !readable || !defined ? '0 : read_data;
+      slverr_q <= !defined || (apb_req_i.pwrite && !writable);
+    end
+  end
+
+  always_comb begin
+    apb_rsp_o = '0;
+    apb_rsp_o.pready = rst_ni;
+    apb_rsp_o.prdata = rdata_q;
+    apb_rsp_o.pslverr = slverr_q;
+  end
+
+  // register writes
+  logic [ RegW-1:0] wdata;
+  logic [StrbW-1:0] wstrb;
+
+  assign write_fire = access && apb_req_i.pwrite && !slverr_q;
+  assign wdata = apb_req_i.pwdata;
+  assign wstrb = apb_req_i.pstrb;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lease_limit_q <= '0;
+      poison_policy_q <= 1'b0;
+      nack_backoff_q <= NackBackoffReset;
+      err_target_q <= '0;
+      ecc_addr_q <= '0;
+      ecc_mask_lo_q <= '0;
+      ecc_mask_hi_q <= '0;
+      ecc_check_q <= '0;
+      ecc_arm_q <= 1'b0;
+    end else if (write_fire) begin
+      case (address)
+        CsrLeaseLimit: lease_limit_q <= merge(lease_limit_q, wdata, wstrb);
+        CsrRecovery: poison_policy_q <= wstrb[0] ? wdata[0] : poison_policy_q;
+        CsrNackBackoff: nack_backoff_q <= 16'(merge(RegW'(nack_backoff_q), wdata, wstrb));
+        CsrErrTarget: err_target_q <= wstrb[0] ? wdata[TileIdW-1:0] : err_target_q;
+        CsrEccAddr: ecc_addr_q <= SyncAddrW'(merge(RegW'(ecc_addr_q), wdata, wstrb));
+        CsrEccMaskLo: ecc_mask_lo_q <= merge(ecc_mask_lo_q, wdata, wstrb);
+        CsrEccMaskHi: ecc_mask_hi_q <= merge(ecc_mask_hi_q, wdata, wstrb);
+        CsrEccCtrl: begin
+          ecc_check_q <= wstrb[0] ? wdata[EccCheckW-1:0] : ecc_check_q;
+          ecc_arm_q   <= wstrb[3] ? wdata[RegW-1] : ecc_arm_q;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_comb begin
+    cfg_o = '0;
+    cfg_o.lease_limit = lease_limit_q;
+    cfg_o.poison_policy = poison_policy_q;
+    cfg_o.nack_backoff = nack_backoff_q;
+    cfg_o.err_target = err_target_q;
+    cfg_o.ecc_addr = ecc_addr_q;
+    cfg_o.ecc_mask = {ecc_check_q, ecc_mask_hi_q, ecc_mask_lo_q};
+    cfg_o.ecc_arm = ecc_arm_q;
+  end
+
+  // doorbells
+  logic doorbell_write;
+
+  assign doorbell_write = write_fire && address == CsrDoorbell && wstrb[0];
+
+  for (genvar t = 0; t < NumTiles; t++) begin : gen_doorbell
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        doorbell_o[t] <= 1'b0;
+      end else begin
+        doorbell_o[t] <= doorbell_write && wdata[TileIdW-1:0] == TileIdW'(t);
+      end
+    end
+  end
+
+  // error log
+  assign log_pop_o = write_fire && address == CsrErrLogPop && log_valid_i;
+  assign err_irq_o = log_valid_i;
+
+  // init status
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= 1'b1;
+      for (int unsigned s = 0; s < NumSlices; s++) begin
+        if (!init_done_i[s]) begin
+          init_done_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // per slice counters
+  for (genvar s = 0; s < NumSlices; s++) begin : gen_slice
+    logic [NumCounts-1:0] strobe;
+    logic [SumW:0] wait_sum_next;
+
+    assign counter_clear[s] = write_fire && address == CsrCounterClear && wstrb[0] && wdata[s];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        event_q[s] <= '0;
+      end else begin
+        event_q[s] <= slice_event_i[s];
+      end
+    end
+
+    assign strobe[CountAcq] = event_q[s].acq;
+    assign strobe[CountAcqContended] = event_q[s].acq_contended;
+    assign strobe[CountRangeBlocked] = event_q[s].range_blocked;
+    assign strobe[CountAmo] = event_q[s].amo;
+    assign strobe[CountWait] = event_q[s].wait_op;
+    assign strobe[CountBarrier] = event_q[s].barrier;
+
+    for (genvar c = 0; c < NumCounts; c++) begin : gen_count
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          count_q[s][c] <= '0;
+        end else if (counter_clear[s]) begin
+          count_q[s][c] <= '0;
+        end else if (strobe[c] && count_q[s][c] != '1) begin
+          count_q[s][c] <= count_q[s][c] + 1'b1;
+        end
+      end
+    end
+
+    // the carry out of the sum saturates it
+    assign wait_sum_next = {1'b0, wait_sum_q[s]} + (SumW + 1)'(event_q[s].wait_cycles);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_sum_q[s] <= '0;
+        wait_max_q[s] <= '0;
+      end else if (counter_clear[s]) begin
+        wait_sum_q[s] <= '0;
+        wait_max_q[s] <= '0;
+      end else if (event_q[s].wait_valid) begin
+        wait_sum_q[s] <= wait_sum_next[SumW] ? '1 : wait_sum_next[SumW-1:0];
+        if (event_q[s].wait_cycles > wait_max_q[s]) begin
+          wait_max_q[s] <= event_q[s].wait_cycles;
+        end
+      end
+    end
+  end
+
+  // assertions
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_req_i.penable |-> apb_req_i.psel)
+  else $error("PENABLE without PSEL");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_req_i.psel && !apb_req_i.penable |=> apb_req_i.psel && apb_req_i.penable)
+  else $error("APB setup phase not followed by an access phase");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access |=> !apb_req_i.penable)
+  else $error("APB access phase not followed by idle or a setup phase");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_req_i.psel && !(apb_req_i.penable && apb_rsp_o.pready) |=>
+        $stable(
+      apb_req_i.paddr
+  ) && $stable(
+      apb_req_i.pwrite
+  ) && $stable(
+      apb_req_i.pwdata
+  ) && $stable(
+      apb_req_i.pstrb
+  ))
+  else $error("APB request changed before the transfer completed");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> apb_rsp_o.pready)
+  else $error("wait state inserted outside reset");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      access && !apb_req_i.pwrite && apb_rsp_o.pslverr |-> apb_rsp_o.prdata == '0)
+  else $error("failed read returned data");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) log_pop_o |-> log_valid_i)
+  else $error("error log popped while empty");
+
+  for (genvar t = 0; t < NumTiles; t++) begin : gen_doorbell_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni) doorbell_o[t] |=> !doorbell_o[t])
+    else $error("doorbell longer than one cycle");
+  end
+`endif
+
+endmodule

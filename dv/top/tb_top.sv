@@ -1,0 +1,561 @@
+module tb_top #(
+    parameter bit Large = 1'b0
+);
+  import cmg_pkg::*;
+
+  localparam cmg_cfg_t Cfg = Large ? CmgCfgLarge : CmgCfgSmall;
+  localparam int unsigned NumTiles = Cfg.num_tiles;
+  localparam int unsigned NumSlices = Cfg.num_slices;
+
+  typedef struct {
+    int unsigned         number;
+    bit                  write;
+    logic [AxiIdW-1:0]   id;
+    logic [AxiAddrW-1:0] addr;
+    logic [7:0]          len;
+    logic [2:0]          size;
+    logic [1:0]          burst;
+    logic [AxiDataW-1:0] data[$];
+    logic [AxiStrbW-1:0] strb[$];
+  } axi_op_t;
+
+  typedef struct {
+    logic [1:0]          resp;
+    bit                  aborted;
+    logic [AxiDataW-1:0] data[$];
+    longint unsigned     addr_cycle;
+    longint unsigned     w_last_cycle;
+    longint unsigned     r_first_valid_cycle;
+    longint unsigned     done_cycle;
+  } axi_result_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic tile_rst_n[NumTiles] = '{default: 1'b1};
+  longint unsigned cycle = 0;
+
+  cmg_axi_req_t axi_req[NumTiles];
+  cmg_axi_rsp_t axi_rsp[NumTiles];
+  logic wait_req[NumTiles];
+  logic wait_ack[NumTiles];
+  logic wake[NumTiles];
+  logic irq[NumTiles];
+  logic frozen[NumTiles];
+  cmg_apb_req_t apb_req;
+  cmg_apb_rsp_t apb_rsp;
+
+  string test_name = "top_csr_access";
+  int unsigned seed = 1;
+  longint unsigned max_cycles = 200000;
+  int unsigned test_errors = 0;
+
+  // tile requests handed to the per-tile masters
+  axi_op_t op_queue[NumTiles][$];
+  axi_result_t results[int unsigned];
+  int unsigned next_op = 1;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // design
+  if (Large) begin : g_large
+    cmg_large u_dut (
+        .clk_i(clk),
+        .rst_ni(rst_n),
+        .tile_rst_ni(tile_rst_n),
+        .axi_req_i(axi_req),
+        .axi_rsp_o(axi_rsp),
+        .wait_req_o(wait_req),
+        .wait_ack_i(wait_ack),
+        .wake_o(wake),
+        .irq_o(irq),
+        .apb_req_i(apb_req),
+        .apb_rsp_o(apb_rsp)
+    );
+  end else begin : g_small
+    cmg_small u_dut (
+        .clk_i(clk),
+        .rst_ni(rst_n),
+        .tile_rst_ni(tile_rst_n),
+        .axi_req_i(axi_req),
+        .axi_rsp_o(axi_rsp),
+        .wait_req_o(wait_req),
+        .wait_ack_i(wait_ack),
+        .wake_o(wake),
+        .irq_o(irq),
+        .apb_req_i(apb_req),
+        .apb_rsp_o(apb_rsp)
+    );
+  end
+
+  // cores and clock controllers
+  for (genvar t = 0; t < NumTiles; t++) begin : g_tile
+    logic core_rst_n;
+    int unsigned reads_open;
+    int unsigned reads_done;
+    int unsigned open_numbers[$];
+    int unsigned open_tickets[$];
+
+    assign core_rst_n = rst_n && tile_rst_n[t];
+
+    cmg_axi_master u_core (
+        .clk_i(clk),
+        .rst_ni(core_rst_n),
+        .frozen_i(frozen[t]),
+        .axi_req_o(axi_req[t]),
+        .axi_rsp_i(axi_rsp[t]),
+        .reads_open_o(reads_open),
+        .reads_done_o(reads_done)
+    );
+
+    cmg_clk_ctrl u_ctrl (
+        .clk_i(clk),
+        .rst_ni(rst_n),
+        .tile_rst_ni(tile_rst_n[t]),
+        .wait_req_i(wait_req[t]),
+        .wake_i(wake[t]),
+        .wait_ack_o(wait_ack[t]),
+        .frozen_o(frozen[t]),
+        .axi_req_i(axi_req[t]),
+        .axi_rsp_i(axi_rsp[t]),
+        .reads_open_i(reads_open),
+        .reads_done_i(reads_done)
+    );
+
+    // hand queued requests to the master and collect what it finished
+    always @(posedge clk) begin
+      while (op_queue[t].size() != 0) begin
+        axi_op_t op;
+        op = op_queue[t].pop_front();
+        open_numbers.push_back(op.number);
+        if (op.write) begin
+          open_tickets.push_back(u_core.write_start(op.id, op.addr, op.len, op.size, op.burst,
+                                                    op.data, op.strb));
+        end else begin
+          open_tickets.push_back(u_core.read_start(op.id, op.addr, op.len, op.size, op.burst));
+        end
+      end
+      for (int i = open_tickets.size() - 1; i >= 0; i--) begin
+        int unsigned ticket;
+        ticket = open_tickets[i];
+        if (u_core.done.exists(ticket)) begin
+          axi_result_t result;
+          result.data.delete();
+          result.aborted = u_core.aborted[ticket];
+          result.resp = u_core.resp.exists(ticket) ? u_core.resp[ticket] : 2'bxx;
+          if (u_core.rdata.exists(ticket)) result.data = u_core.rdata[ticket];
+          result.addr_cycle = u_core.addr_cycle.exists(ticket) ? u_core.addr_cycle[ticket] : 0;
+          result.w_last_cycle = u_core.w_last_cycle.exists(ticket) ? u_core.w_last_cycle[ticket] : 0;
+          result.r_first_valid_cycle = u_core.r_first_valid_cycle.exists(ticket) ?
+              u_core.r_first_valid_cycle[ticket] : 0;
+          result.done_cycle = u_core.done_cycle[ticket];
+          results[open_numbers[i]] = result;
+          open_numbers.delete(i);
+          open_tickets.delete(i);
+        end
+      end
+    end
+  end
+
+  cmg_apb_master u_apb (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .apb_req_o(apb_req),
+      .apb_rsp_i(apb_rsp)
+  );
+
+  cmg_ref_model #(
+      .Cfg(Cfg)
+  ) u_model (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .tile_rst_ni(tile_rst_n),
+      .axi_req_i(axi_req),
+      .axi_rsp_i(axi_rsp),
+      .apb_req_i(apb_req),
+      .apb_rsp_i(apb_rsp)
+  );
+
+  // outputs held low through reset
+  logic reset_edge_seen = 1'b0;
+  always @(posedge clk) begin
+    reset_edge_seen <= !rst_n;
+    for (int unsigned t = 0; t < NumTiles; t++) begin
+      if (!rst_n && reset_edge_seen && (wait_req[t] || wake[t] || irq[t])) begin
+        error($sformatf("tile %0d wait_req %0d wake %0d irq %0d during rst_ni", t, wait_req[t],
+                        wake[t], irq[t]));
+      end
+    end
+  end
+
+  // reporting
+
+  function automatic void error(string message);
+    test_errors++;
+    $display("ERROR [%0d] %s", cycle, message);
+  endfunction
+
+  function automatic int unsigned total_errors();
+    int unsigned sum = test_errors + u_model.errors;
+    for (int unsigned t = 0; t < NumTiles; t++) begin
+      sum += core_errors[t];
+    end
+    return sum;
+  endfunction
+
+  function automatic void finish();
+    int unsigned count;
+    count = total_errors();
+    if (count != 0) begin
+      $display("TEST FAILED: %s, %0d errors", test_name, count);
+      $fatal(1);
+    end
+    $display("TEST PASSED");
+    $finish;
+  endfunction
+
+  function automatic void abort(string reason);
+    u_model.dump();
+    for (int unsigned t = 0; t < NumTiles; t++) begin
+      $display("tile %0d: wait_req %0d wait_ack %0d wake %0d frozen %0d irq %0d", t, wait_req[t],
+               wait_ack[t], wake[t], frozen[t], irq[t]);
+    end
+    $display("TEST FAILED: %s: %s", test_name, reason);
+    $fatal(1);
+  endfunction
+
+  // statistics copied out of the generate blocks, whose names need constant indices
+  int unsigned core_errors[NumTiles];
+  longint unsigned gated_cycles[NumTiles];
+  int unsigned gate_entries[NumTiles];
+  for (genvar t = 0; t < NumTiles; t++) begin : g_stats
+    always @(posedge clk) begin
+      core_errors[t] <= g_tile[t].u_core.protocol_errors + g_tile[t].u_ctrl.violations;
+      gated_cycles[t] <= g_tile[t].u_ctrl.gated_cycles;
+      gate_entries[t] <= g_tile[t].u_ctrl.entries;
+    end
+  end
+
+  // knobs of every core and controller, changed by tests through these arrays
+  int unsigned knob_aw_delay[NumTiles];
+  int unsigned knob_ar_delay[NumTiles];
+  int unsigned knob_w_delay[NumTiles];
+  int unsigned knob_b_stall[NumTiles];
+  int unsigned knob_r_stall[NumTiles];
+  bit knob_b_hold[NumTiles];
+  bit knob_r_hold_high[NumTiles];
+  bit knob_gate_enable[NumTiles];
+  int unsigned knob_ack_min[NumTiles];
+  int unsigned knob_ack_max[NumTiles];
+  int unsigned knob_stop_min[NumTiles];
+  int unsigned knob_stop_max[NumTiles];
+  int unsigned knob_restart_max[NumTiles];
+  int unsigned knob_drop_max[NumTiles];
+
+  for (genvar t = 0; t < NumTiles; t++) begin : g_knobs
+    always @(posedge clk) begin
+      g_tile[t].u_core.aw_delay_max = knob_aw_delay[t];
+      g_tile[t].u_core.ar_delay_max = knob_ar_delay[t];
+      g_tile[t].u_core.w_delay_max = knob_w_delay[t];
+      g_tile[t].u_core.b_stall_percent = knob_b_stall[t];
+      g_tile[t].u_core.r_stall_percent = knob_r_stall[t];
+      g_tile[t].u_core.b_ready_hold_low = knob_b_hold[t];
+      g_tile[t].u_core.r_ready_hold_high = knob_r_hold_high[t];
+      g_tile[t].u_ctrl.enable = knob_gate_enable[t];
+      g_tile[t].u_ctrl.ack_latency_min = knob_ack_min[t];
+      g_tile[t].u_ctrl.ack_latency_max = knob_ack_max[t];
+      g_tile[t].u_ctrl.stop_latency_min = knob_stop_min[t];
+      g_tile[t].u_ctrl.stop_latency_max = knob_stop_max[t];
+      g_tile[t].u_ctrl.restart_latency_max = knob_restart_max[t];
+      g_tile[t].u_ctrl.drop_latency_max = knob_drop_max[t];
+    end
+  end
+
+  function automatic void set_traffic(int unsigned t, int unsigned delay, int unsigned stall);
+    knob_aw_delay[t] = delay;
+    knob_ar_delay[t] = delay;
+    knob_w_delay[t] = delay;
+    knob_b_stall[t] = stall;
+    knob_r_stall[t] = stall;
+  endfunction
+
+  function automatic void set_gate(int unsigned t, bit enable, int unsigned ack_min,
+                                   int unsigned ack_max, int unsigned stop_min,
+                                   int unsigned stop_max);
+    knob_gate_enable[t] = enable;
+    knob_ack_min[t] = ack_min;
+    knob_ack_max[t] = ack_max;
+    knob_stop_min[t] = stop_min;
+    knob_stop_max[t] = stop_max;
+  endfunction
+
+  // AXI access by tile index
+
+  function automatic int unsigned post(int unsigned t, bit write, logic [AxiAddrW-1:0] addr,
+                                       logic [7:0] len, logic [2:0] size, logic [1:0] burst,
+                                       logic [AxiDataW-1:0] data[$], logic [AxiStrbW-1:0] strb[$],
+                                       logic [AxiIdW-1:0] id = 0);
+    axi_op_t op;
+    op.number = next_op++;
+    op.write = write;
+    op.id = id;
+    op.addr = addr;
+    op.len = len;
+    op.size = size;
+    op.burst = burst;
+    op.data = data;
+    op.strb = strb;
+    op_queue[t].push_back(op);
+    return op.number;
+  endfunction
+
+  function automatic int unsigned post_write(int unsigned t, logic [AxiAddrW-1:0] addr,
+                                             logic [AxiDataW-1:0] data,
+                                             logic [AxiIdW-1:0] id = 0);
+    return post(t, 1'b1, addr, 8'd0, 3'd3, AxiBurstIncr, '{data}, '{8'hff}, id);
+  endfunction
+
+  function automatic int unsigned post_read(int unsigned t, logic [AxiAddrW-1:0] addr,
+                                            logic [AxiIdW-1:0] id = 0);
+    logic [AxiDataW-1:0] none[$];
+    logic [AxiStrbW-1:0] no_strb[$];
+    return post(t, 1'b0, addr, 8'd0, 3'd3, AxiBurstIncr, none, no_strb, id);
+  endfunction
+
+  task automatic wait_result(int unsigned number, output axi_result_t result);
+    while (!results.exists(number)) begin
+      @(posedge clk);
+    end
+    result = results[number];
+  endtask
+
+  task automatic axi_write(int unsigned t, logic [AxiAddrW-1:0] addr, logic [AxiDataW-1:0] data,
+                           output logic [1:0] resp);
+    axi_result_t result;
+    wait_result(post_write(t, addr, data), result);
+    resp = result.resp;
+  endtask
+
+  task automatic axi_read(int unsigned t, logic [AxiAddrW-1:0] addr,
+                          output logic [AxiDataW-1:0] data, output logic [1:0] resp);
+    axi_result_t result;
+    wait_result(post_read(t, addr), result);
+    data = result.data.size() != 0 ? result.data[0] : 'x;
+    resp = result.resp;
+  endtask
+
+  function automatic logic [AxiAddrW-1:0] reg_addr(int unsigned w, logic [6:0] offset);
+    return AxiAddrW'(w * WindowStride + offset);
+  endfunction
+
+  // window operations
+
+  task automatic launch(int unsigned t, int unsigned w, logic [6:0] offset,
+                        logic [AxiDataW-1:0] data, input int expected = AxiRespOkay);
+    logic [1:0] resp;
+    axi_write(t, reg_addr(w, offset), data, resp);
+    if (expected >= 0 && resp !== 2'(expected)) begin
+      error($sformatf("tile %0d window %0d launch %0h answered %0d, expected %0d", t, w, offset,
+                      resp, expected));
+    end
+  endtask
+
+  task automatic read_status(int unsigned t, int unsigned w, output logic [5:0] status);
+    logic [AxiDataW-1:0] data;
+    logic [1:0] resp;
+    axi_read(t, reg_addr(w, WinStatus), data, resp);
+    status = data[5:0];
+  endtask
+
+  task automatic wait_window(int unsigned t, int unsigned w, output logic [5:0] status);
+    logic [AxiDataW-1:0] data;
+    logic [1:0] resp;
+    axi_read(t, reg_addr(w, WinWait), data, resp);
+    status = data[5:0];
+  endtask
+
+  // acquire and block until granted, returns the grant status
+  task automatic acquire(int unsigned t, int unsigned w, logic [LockAddrW-1:0] lock,
+                         output logic [5:0] status);
+    launch(t, w, WinLockAcq, AxiDataW'(lock));
+    do begin
+      wait_window(t, w, status);
+    end while (status[3:0] == StPending);
+    if (status[3:0] != StOk || !status[5]) begin
+      error($sformatf("tile %0d window %0d acquire of %0h ended with status %0h", t, w, lock,
+                      status));
+    end
+  endtask
+
+  task automatic lock_release(int unsigned t, int unsigned w, bit clear_poison = 1'b0);
+    launch(t, w, WinLockRel, AxiDataW'(clear_poison));
+  endtask
+
+  // APB access
+
+  task automatic csr_write(logic [ApbAddrW-1:0] addr, logic [31:0] data,
+                           input bit expect_error = 1'b0, input logic [3:0] strb = 4'hf);
+    logic slverr;
+    u_apb.write(addr, data, strb, slverr);
+    if (slverr != expect_error) begin
+      error($sformatf("APB write %0h PSLVERR %0d", addr, slverr));
+    end
+  endtask
+
+  task automatic csr_read(logic [ApbAddrW-1:0] addr, output logic [31:0] data);
+    logic slverr;
+    u_apb.read(addr, data, slverr);
+  endtask
+
+  // placement and lock search
+
+  function automatic int unsigned hops(int unsigned tile, int unsigned slice);
+    cmg_node_t node;
+    int tx = tile % Cfg.mesh_x;
+    int ty = tile / Cfg.mesh_x;
+    node = Cfg.slice_node[slice];
+    return (tx > node.x ? tx - node.x : node.x - tx) + (ty > node.y ? ty - node.y : node.y - ty);
+  endfunction
+
+  function automatic int unsigned tile_hops(int unsigned a, int unsigned b);
+    int ax = a % Cfg.mesh_x;
+    int ay = a / Cfg.mesh_x;
+    int bx = b % Cfg.mesh_x;
+    int by = b / Cfg.mesh_x;
+    return (ax > bx ? ax - bx : bx - ax) + (ay > by ? ay - by : by - ay);
+  endfunction
+
+  // the n-th lock address at or above base whose home is slice (and set, when set >= 0)
+  function automatic logic [LockAddrW-1:0] find_lock(int unsigned slice, int set = -1,
+                                                     int unsigned n = 0,
+                                                     logic [LockAddrW-1:0] base = 40'h10_0000);
+    logic [LockAddrW-1:0] a = base;
+    forever begin
+      if (u_model.lock_slice(a) == slice && (set < 0 || u_model.lock_set(a) == set)) begin
+        if (n == 0) return a;
+        n--;
+      end
+      a += 8;
+    end
+  endfunction
+
+  function automatic int unsigned slice_of(logic [LockAddrW-1:0] lock);
+    return u_model.lock_slice(lock);
+  endfunction
+
+  // the core clock of tile t must stop within the given cycles
+  task automatic wait_frozen(int unsigned t, int unsigned limit = 500);
+    for (int unsigned i = 0; i < limit; i++) begin
+      if (frozen[t]) return;
+      @(posedge clk);
+    end
+    error($sformatf("tile %0d not gated within %0d cycles of its WAIT read", t, limit));
+  endtask
+
+  // resets
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic system_reset(int unsigned length = 8);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (length) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_init();
+    logic [31:0] data;
+    int unsigned tries = 0;
+    do begin
+      csr_read(CsrInitStatus, data);
+      tries++;
+      if (tries > 200) abort("INIT_STATUS never reached 3");
+    end while (data[0] != 1'b1);
+  endtask
+
+  task automatic read_counter(int unsigned slice, logic [5:0] offset, output logic [31:0] value);
+    csr_read(CsrSliceBase + slice * CsrSliceStride + offset, value);
+  endtask
+
+  // tests
+  `include "tests/top_acquire_latency.svh"
+  `include "tests/top_handoff_latency.svh"
+  `include "tests/top_release_races_forward.svh"
+  `include "tests/top_next_reuse_after_rel.svh"
+  `include "tests/top_nack_full_set.svh"
+  `include "tests/top_random_locks.svh"
+  `include "tests/top_fairness.svh"
+  `include "tests/top_gated_waiters.svh"
+  `include "tests/top_rst_mid_traffic.svh"
+  `include "tests/top_random_init.svh"
+  `include "tests/top_csr_access.svh"
+  `include "tests/top_tile_reset.svh"
+  `include "tests/top_gate_entry_race.svh"
+  `include "tests/top_interrupt_while_gated.svh"
+  `include "tests/top_axi_other_transfer_open.svh"
+  `include "tests/top_murphi.svh"
+
+  // watchdog and error limit, kept out of the test process so that its wait fork only
+  // waits for the test's own threads
+  initial begin
+    longint unsigned limit = 200000;
+    void'($value$plusargs("max_cycles=%d", limit));
+    while (cycle < limit) begin
+      @(posedge clk);
+      if (total_errors() >= 10) abort("too many errors");
+    end
+    abort($sformatf("watchdog at cycle %0d", cycle));
+  end
+
+  initial begin
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($urandom(seed));
+    apb_req = '0;
+    for (int unsigned t = 0; t < NumTiles; t++) begin
+      set_traffic(t, 0, 0);
+      set_gate(t, 1'b1, 0, 3, 1, 3);
+      knob_restart_max[t] = 2;
+      knob_drop_max[t] = 2;
+    end
+    $display("test %s seed %0d tiles %0d", test_name, seed, NumTiles);
+
+    // rst_ni is low before the first edge; flops behind the reset synchronizer get no reset
+    // edge when it powers up at zero, so they hold random values until the first edge
+    #1 rst_n = 1'b0;
+    repeat (10) @(posedge clk);
+    murphi_pre_reset(test_name);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    case (test_name)
+      "top_acquire_latency": test_acquire_latency();
+      "top_handoff_latency": test_handoff_latency();
+      "top_release_races_forward": test_release_races_forward();
+      "top_next_reuse_after_rel": test_next_reuse_after_rel();
+      "top_nack_full_set": test_nack_full_set();
+      "top_random_locks": test_random_locks();
+      "top_fairness_small", "top_fairness_large": test_fairness();
+      "top_gated_waiters": test_gated_waiters();
+      "top_rst_mid_traffic": test_rst_mid_traffic();
+      "top_random_init": test_random_init();
+      "top_csr_access": test_csr_access();
+      "top_tile_reset_holding": test_tile_reset_holding();
+      "top_tile_reset_queued": test_tile_reset_queued();
+      "top_gate_entry_race": test_gate_entry_race();
+      "top_interrupt_while_gated": test_interrupt_while_gated();
+      "top_axi_other_transfer_open": test_axi_other_transfer_open();
+      default: begin
+        if (!murphi_known(test_name)) abort("unknown test");
+        murphi_test(test_name);
+      end
+    endcase
+    repeat (20) @(posedge clk);
+    finish();
+  end
+
+endmodule

@@ -1,0 +1,7 @@
+-f dv/cmg_sim.f
++incdir+dv/top
+dv/bfm/cmg_axi_master.sv
+dv/bfm/cmg_apb_master.sv
+dv/bfm/cmg_clk_ctrl.sv
+dv/model/cmg_ref_model.sv
+dv/top/tb_top.sv

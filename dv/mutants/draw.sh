@@ -1,0 +1,77 @@
+#!/usr/bin/env bash
+# usage: draw.sh SEED UNIT TEST COUNT_CONTROL COUNT_DATA FILE...
+# appends COUNT_CONTROL + COUNT_DATA new rows to mutants.tsv
+set -euo pipefail
+seed=$1 unit=$2 test=$3 want_ctrl=$4 want_data=$5
+shift 5
+table=$(dirname "$0")/mutants.tsv
+
+seeded() { openssl enc -aes-256-ctr -pass pass:"$1" -nosalt -pbkdf2 </dev/zero 2>/dev/null; }
+
+# fixed operator list, tried in a seeded order on each drawn line
+operators=(
+  's/ == / != /'
+  's/ != / == /'
+  's/ && / || /'
+  's/ || / \&\& /'
+  's/ & / | /'
+  's/ | / \& /'
+  's/ + / - /'
+  's/ - / + /'
+  's/ < / <= /'
+  's/ > / >= /'
+  "s/1'b1/1'b0/"
+  "s/1'b0/1'b1/"
+  's/if (/if (!/'
+  's/(~/(/'
+  's/ ? / ? ~/'
+)
+
+# candidate lines: logic statements outside assertions, declarations and comments
+candidates() {
+  for f in "$@"; do
+    awk -v f="$f" '
+      /`ifndef SYNTHESIS/ { skip = 1 }
+      /`endif/ { skip = 0; next }
+      skip { next }
+      /^[[:space:]]*(\/\/|$)/ { next }
+      /^[[:space:]]*(module|endmodule|import|parameter|localparam|input|output|typedef|logic|begin|end|endcase|default|assign [a-z_]+_o = [a-z_]+_[qd];)/ { next }
+      /(<=|=|if \(|case \(|\?)/ { print f ":" FNR }
+    ' "$f"
+  done
+}
+
+is_control() { grep -Eq 'if \(|case \(|state|valid|ready|grant|credit|busy|full|empty' <<< "$1"; }
+
+next_id=$(( $(grep -c '^M[0-9]' "$table" 2>/dev/null || true) + 1 ))
+got_ctrl=0
+got_data=0
+op_round=0
+while read -r loc; do
+  [ $got_ctrl -ge "$want_ctrl" ] && [ $got_data -ge "$want_data" ] && break
+  file=${loc%%:*}
+  line=${loc##*:}
+  text=$(sed -n "${line}p" "$file")
+  if is_control "$text"; then kind=control; else kind=data; fi
+  if [ $kind = control ] && [ $got_ctrl -ge "$want_ctrl" ]; then continue; fi
+  if [ $kind = data ] && [ $got_data -ge "$want_data" ]; then continue; fi
+  grep -qF "$file	$line	" "$table" 2>/dev/null && continue
+  op_round=$((op_round + 1))
+  for op in $(printf '%s\n' "${!operators[@]}" | shuf --random-source=<(seeded "$seed-$op_round")); do
+    new=$(sed -e "${operators[$op]}" <<< "$text")
+    if [ "$new" != "$text" ]; then
+      old_trim=$(sed -e 's/^[[:space:]]*//' <<< "$text")
+      new_trim=$(sed -e 's/^[[:space:]]*//' <<< "$new")
+      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$file" "$line" "$kind" \
+        "${operators[$op]}" "$old_trim" "$new_trim" "$test" >> "$table"
+      next_id=$((next_id + 1))
+      if [ $kind = control ]; then got_ctrl=$((got_ctrl + 1)); else got_data=$((got_data + 1)); fi
+      break
+    fi
+  done
+done < <(candidates "$@" | shuf --random-source=<(seeded "$seed"))
+
+if [ $got_ctrl -lt "$want_ctrl" ] || [ $got_data -lt "$want_data" ]; then
+  echo "draw for $unit found only $got_ctrl control and $got_data data lines" >&2
+  exit 1
+fi

@@ -1,0 +1,95 @@
+#!/usr/bin/env bash
+# usage: run.sh [ID...]   (default: every row of an enabled unit)
+set -uo pipefail
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table=$root/dv/mutants/mutants.tsv
+enabled=$root/dv/mutants/enabled.lst
+waivers=$root/dv/mutants/waivers.tsv
+work=${MUTANT_BUILD:-$root/build/mutants}
+jobs=${JOBS:-$(nproc)}
+mkdir -p "$work"
+
+run_one() {
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  local dir=$work/$id log=$work/$id.log
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  (cd "$root" && tar --exclude=./build --exclude=./.git -cf - .) | tar -xf - -C "$dir"
+
+  # the row names the line; its text must still be there
+  local current
+  current=$(sed -n "${line}p" "$dir/$file" | sed -e 's/^[[:space:]]*//')
+  if [ "$current" != "$old" ]; then
+    echo "$id line-gone"
+    return
+  fi
+  local indent
+  indent=$(sed -n "${line}p" "$dir/$file" | sed -e 's/[^[:space:]].*//')
+  NEW_TEXT="$indent$new" awk -v n="$line" 'FNR == n { print ENVIRON["NEW_TEXT"]; next } { print }' \
+    "$dir/$file" > "$dir/$file.mut" && mv "$dir/$file.mut" "$dir/$file"
+
+  local tline build args
+  tline=$(cat "$root"/dv/*/tests.lst | sed -e 's/#.*//' | awk -v t="$test" '$1 == t')
+  if [ -z "$tline" ]; then
+    echo "$id no-test"
+    return
+  fi
+  build=$(awk '{print $2}' <<< "$tline")
+  args=$(cut -d' ' -f3- <<< "$tline" | sed -e "s/^$build\$//")
+  if ! make -C "$dir" "build-$build" BUILD="$dir/build" > "$log" 2>&1; then
+    echo "$id no-build"
+    return
+  fi
+  local exe
+  exe=$(ls "$dir/build/$build"/V* | grep -v '\.' | head -1)
+  # a wall-clock time-out is not a kill, the testbench watchdog is
+  (cd "$dir" && timeout 900 "$exe" $args) >> "$log" 2>&1
+  local rc=$?
+  if [ $rc -eq 124 ]; then
+    echo "$id timeout"
+  elif [ $rc -ne 0 ] || grep -q 'TEST FAILED' "$log" || ! grep -q '^TEST PASSED' "$log"; then
+    echo "$id killed"
+  else
+    echo "$id survived"
+  fi
+  rm -rf "$dir"
+}
+export -f run_one
+export root work
+
+rows=$(grep '^M[0-9]' "$table")
+if [ $# -gt 0 ]; then
+  rows=$(printf '%s\n' "$rows" | awk -F'\t' -v ids=" $* " 'index(ids, " " $1 " ")')
+else
+  rows=$(printf '%s\n' "$rows" | awk -F'\t' 'NR == FNR { on[$1] = 1; next } on[$2]' \
+    <(sed -e 's/#.*//' "$enabled" | awk 'NF {print $1}') -)
+fi
+if [ -z "$rows" ]; then
+  echo "no mutants selected"
+  exit 1
+fi
+
+results=$(printf '%s\n' "$rows" | while IFS=$'\t' read -r id unit file line kind op old new test; do
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
+done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _)
+printf '%s\n' "$results" | sort
+
+killed=$(grep -c ' killed$' <<< "$results")
+bad=0
+while read -r id verdict; do
+  case $verdict in
+    killed) ;;
+    survived)
+      if [ -f "$waivers" ] && grep -q "^$id	" "$waivers"; then
+        echo "$id survived, waived: $(grep "^$id	" "$waivers" | cut -f2-)"
+      else
+        bad=$((bad + 1))
+      fi
+      ;;
+    *) bad=$((bad + 1)) ;;
+  esac
+done <<< "$results"
+total=$(grep -c . <<< "$results")
+echo "mutants: $killed killed of $total"
+echo "$killed passed, $bad failed"
+[ $bad -eq 0 ]

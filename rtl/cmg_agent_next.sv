@@ -223,11 +223,15 @@ module cmg_agent_next
     stat_o = lock_req(MsgStat, sender.word, 1'b0, sender.wait_cycles, stat_index);
   end
 
+  // grant to the window, from the stored state so the update loop stays off the window's path;
+  // a register that is launching, sending its ACQ or backing off cannot meet a GRANT
+  assign grant_valid_o = rsp_valid_i && rsp_i.hdr.mtype == MsgGrant &&
+      regs_q[rsp_index].state == NextWaiting && !release_all_i;
+  assign grant_window_o = regs_q[rsp_index].window;
+  assign grant_poison_o = rsp_payload.poison;
+
   // register updates, in the order sends, launches, recovery, forwards, responses
   always_comb begin
-    grant_valid_o  = 1'b0;
-    grant_window_o = '0;
-    grant_poison_o = 1'b0;
     fwd_unexpected = 1'b0;
     rsp_unexpected = 1'b0;
 
@@ -337,11 +341,8 @@ module cmg_agent_next
           MsgGrant: begin
             r.send_stat = r.send_stat || rsp_payload.handoff;
             if (r.state == NextWaiting) begin
-              r.state = NextHeld;
+              r.state  = NextHeld;
               r.poison = rsp_payload.poison;
-              grant_valid_o = 1'b1;
-              grant_window_o = r.window;
-              grant_poison_o = rsp_payload.poison;
             end else if (r.state == NextAbandoned) begin
               r.poison = rsp_payload.poison || csr_cfg_i.poison_policy;
               r.state = NextReleasing;

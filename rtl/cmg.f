@@ -8,17 +8,14 @@ rtl/cmg_noc_input.sv
 rtl/cmg_noc_output.sv
 rtl/cmg_noc_router.sv
 rtl/cmg_noc_ni.sv
-rtl/cmg_axi_sub_fifo.sv
 rtl/cmg_axi_sub.sv
 rtl/cmg_gate_ctl.sv
-rtl/cmg_agent_queue.sv
 rtl/cmg_agent_msg.sv
 rtl/cmg_agent_next.sv
 rtl/cmg_agent_window.sv
 rtl/cmg_recovery.sv
 rtl/cmg_agent_core.sv
 rtl/cmg_tile_agent.sv
-rtl/cmg_slice_fifo.sv
 rtl/cmg_slice_local.sv
 rtl/cmg_slice_merge.sv
 rtl/cmg_qlock_home.sv

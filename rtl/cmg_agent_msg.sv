@@ -103,32 +103,36 @@ module cmg_agent_msg
     end
   end
 
-  cmg_agent_queue #(
+  cmg_fifo #(
       .Depth (ReqDepth),
       .data_t(req_flit_t)
   ) u_req_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(req_push),
-      .push_ready_o(req_space_o),
-      .push_data_i (req_push_data),
-      .pop_valid_o (req_valid_o),
-      .pop_ready_i (req_ready_i),
-      .pop_data_o  (req_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (req_push),
+      .in_ready_o (req_space_o),
+      .in_data_i  (req_push_data),
+      .out_valid_o(req_valid_o),
+      .out_ready_i(req_ready_i),
+      .out_data_o (req_o),
+      .count_o    ()
   );
 
-  cmg_agent_queue #(
+  cmg_fifo #(
       .Depth (RspDepth),
       .data_t(rsp_flit_t)
   ) u_rsp_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(rsp_push),
-      .push_ready_o(rsp_space_o),
-      .push_data_i (rsp_push_data),
-      .pop_valid_o (rsp_out_valid_o),
-      .pop_ready_i (rsp_out_ready_i),
-      .pop_data_o  (rsp_out_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (rsp_push),
+      .in_ready_o (rsp_space_o),
+      .in_data_i  (rsp_push_data),
+      .out_valid_o(rsp_out_valid_o),
+      .out_ready_i(rsp_out_ready_i),
+      .out_data_o (rsp_out_o),
+      .count_o    ()
   );
 
   assign acq_sent_o = req_valid_o && req_ready_i && req_o.hdr.mtype == MsgAcq;

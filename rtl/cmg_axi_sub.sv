@@ -120,7 +120,7 @@ module cmg_axi_sub
   assign aw_ready = port_open & aw_queue_ready & (writes_open_q != OpenLimit);
   assign aw_push  = axi_req_i.aw_valid & aw_ready;
 
-  cmg_axi_sub_fifo #(
+  cmg_fifo #(
       .data_t(burst_t),
       .Depth (MaxWrites)
   ) u_aw_queue (
@@ -132,7 +132,8 @@ module cmg_axi_sub
       .in_data_i  (take_burst(axi_req_i.aw)),
       .out_valid_o(aw_head_valid),
       .out_ready_i(aw_pop),
-      .out_data_o (aw_head)
+      .out_data_o (aw_head),
+      .count_o    ()
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -197,7 +198,7 @@ module cmg_axi_sub
   end
 
   // one-cycle slot toward the core, two entries so WREADY does not wait on reg_wr_ready_i
-  cmg_axi_sub_fifo #(
+  cmg_fifo #(
       .data_t(write_beat_t),
       .Depth (BeatSlots)
   ) u_w_slot (
@@ -209,7 +210,8 @@ module cmg_axi_sub
       .in_data_i  (w_beat),
       .out_valid_o(w_slot_valid),
       .out_ready_i(reg_wr_valid_o & reg_wr_ready_i),
-      .out_data_o (w_slot)
+      .out_data_o (w_slot),
+      .count_o    ()
   );
 
   assign reg_wr_valid_o = w_slot_valid & ~clear_i;
@@ -255,7 +257,7 @@ module cmg_axi_sub
     end
   end
 
-  cmg_axi_sub_fifo #(
+  cmg_fifo #(
       .data_t(write_rsp_t),
       .Depth (MaxWrites)
   ) u_b_queue (
@@ -267,7 +269,8 @@ module cmg_axi_sub
       .in_data_i  (b_entry),
       .out_valid_o(b_head_valid),
       .out_ready_i(b_pop),
-      .out_data_o (b_head)
+      .out_data_o (b_head),
+      .count_o    ()
   );
 
   assign b_valid = b_head_valid & ~freeze_i & ~clear_i;
@@ -284,7 +287,7 @@ module cmg_axi_sub
   assign ar_ready = port_open & ar_queue_ready;
   assign ar_push  = axi_req_i.ar_valid & ar_ready;
 
-  cmg_axi_sub_fifo #(
+  cmg_fifo #(
       .data_t(burst_t),
       .Depth (ReadBursts)
   ) u_ar_queue (
@@ -296,7 +299,8 @@ module cmg_axi_sub
       .in_data_i  (take_burst(axi_req_i.ar)),
       .out_valid_o(ar_head_valid),
       .out_ready_i(ar_pop),
-      .out_data_o (ar_head)
+      .out_data_o (ar_head),
+      .count_o    ()
   );
 
   // read beats, one outstanding on the register bus
@@ -367,7 +371,7 @@ module cmg_axi_sub
   assign r_entry.resp = reg_rd_rsp_i.err ? AxiRespSlvErr : AxiRespOkay;
   assign r_entry.last = read_owed_last_q;
 
-  cmg_axi_sub_fifo #(
+  cmg_fifo #(
       .data_t(read_rsp_t),
       .Depth (BeatSlots)
   ) u_r_slot (
@@ -379,7 +383,8 @@ module cmg_axi_sub
       .in_data_i  (r_entry),
       .out_valid_o(r_slot_valid),
       .out_ready_i(r_pop),
-      .out_data_o (r_slot)
+      .out_data_o (r_slot),
+      .count_o    ()
   );
 
   // freeze may drop RVALID before RREADY when wait_ack rises after a cancelled entry, and the

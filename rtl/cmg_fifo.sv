@@ -2,14 +2,16 @@ module cmg_fifo #(
     parameter int unsigned Depth = 4,
     parameter type data_t = logic [7:0]
 ) (
-    input  logic  clk_i,
-    input  logic  rst_ni,
-    input  logic  in_valid_i,
-    output logic  in_ready_o,
-    input  data_t in_data_i,
-    output logic  out_valid_o,
-    input  logic  out_ready_i,
-    output data_t out_data_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+    input logic in_valid_i,
+    output logic in_ready_o,
+    input data_t in_data_i,
+    output logic out_valid_o,
+    input logic out_ready_i,
+    output data_t out_data_o,
+    output logic [$clog2(Depth+1)-1:0] count_o
 );
 
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
@@ -29,10 +31,15 @@ module cmg_fifo #(
   assign out_data_o  = slot_q[read_ptr_q];
   assign push        = in_valid_i && in_ready_o;
   assign pop         = out_valid_o && out_ready_i;
+  assign count_o     = count_q;
 
   // pointers and fill level
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
+      count_q     <= '0;
+    end else if (flush_i) begin
       write_ptr_q <= '0;
       read_ptr_q  <= '0;
       count_q     <= '0;
@@ -53,7 +60,7 @@ module cmg_fifo #(
 
   // storage
   always_ff @(posedge clk_i) begin
-    if (push) begin
+    if (push && !flush_i) begin
       slot_q[write_ptr_q] <= in_data_i;
     end
   end
@@ -70,8 +77,8 @@ module cmg_fifo #(
       in_stall_q  <= 1'b0;
       out_stall_q <= 1'b0;
     end else begin
-      in_stall_q  <= in_valid_i && !in_ready_o;
-      out_stall_q <= out_valid_o && !out_ready_i;
+      in_stall_q  <= in_valid_i && !in_ready_o && !flush_i;
+      out_stall_q <= out_valid_o && !out_ready_i && !flush_i;
     end
   end
 
@@ -94,11 +101,12 @@ module cmg_fifo #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> count_q != '0)
   else $error("read while empty");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  // a flush drops the stalled transfer on both sides
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
                    in_stall_q |-> in_valid_i && in_data_i == in_data_q)
   else $error("input changed while stalled");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
                    out_stall_q |-> out_valid_o && out_data_o == out_data_q)
   else $error("output changed while stalled");
 

@@ -95,12 +95,14 @@ module cmg_noc_input
   ) u_req_buffer (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
       .in_valid_i (write_valid[ClassReq]),
       .in_ready_o (write_ready[ClassReq]),
       .in_data_i  (req_write),
       .out_valid_o(head_valid[ClassReq]),
       .out_ready_i(pop[ClassReq]),
-      .out_data_o (req_head)
+      .out_data_o (req_head),
+      .count_o    ()
   );
 
   cmg_fifo #(
@@ -109,12 +111,14 @@ module cmg_noc_input
   ) u_fwd_buffer (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
       .in_valid_i (write_valid[ClassFwd]),
       .in_ready_o (write_ready[ClassFwd]),
       .in_data_i  (fwd_write),
       .out_valid_o(head_valid[ClassFwd]),
       .out_ready_i(pop[ClassFwd]),
-      .out_data_o (fwd_head)
+      .out_data_o (fwd_head),
+      .count_o    ()
   );
 
   cmg_fifo #(
@@ -123,12 +127,14 @@ module cmg_noc_input
   ) u_rsp_buffer (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
       .in_valid_i (write_valid[ClassRsp]),
       .in_ready_o (write_ready[ClassRsp]),
       .in_data_i  (rsp_write),
       .out_valid_o(head_valid[ClassRsp]),
       .out_ready_i(pop[ClassRsp]),
-      .out_data_o (rsp_head)
+      .out_data_o (rsp_head),
+      .count_o    ()
   );
 
   assign head_port[ClassReq] = req_head.port;

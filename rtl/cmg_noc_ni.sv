@@ -172,12 +172,14 @@ module cmg_noc_ni
     ) u_req_queue (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
         .in_valid_i (queue_in_valid),
         .in_ready_o (queue_in_ready),
         .in_data_i  (link_i.flit),
         .out_valid_o(queue_out_valid),
         .out_ready_i(slice_req_ready_i),
-        .out_data_o (queue_out)
+        .out_data_o (queue_out),
+        .count_o    ()
     );
 
 `ifndef SYNTHESIS

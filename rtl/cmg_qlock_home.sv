@@ -400,34 +400,36 @@ module cmg_qlock_home #(
   rsp_entry_t                 rsp_head;
   logic       [OutCountW-1:0] rsp_count;
 
-  cmg_slice_fifo #(
+  cmg_fifo #(
       .Depth (OutDepth),
       .data_t(fwd_entry_t)
   ) u_fwd_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(fwd_push || marker_push),
-      .push_ready_o(fwd_queue_ready),
-      .push_data_i (fwd_entry),
-      .pop_valid_o (fwd_head_valid),
-      .pop_ready_i (fwd_pop),
-      .pop_data_o  (fwd_head),
-      .count_o     (fwd_count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (fwd_push || marker_push),
+      .in_ready_o (fwd_queue_ready),
+      .in_data_i  (fwd_entry),
+      .out_valid_o(fwd_head_valid),
+      .out_ready_i(fwd_pop),
+      .out_data_o (fwd_head),
+      .count_o    (fwd_count)
   );
 
-  cmg_slice_fifo #(
+  cmg_fifo #(
       .Depth (OutDepth),
       .data_t(rsp_entry_t)
   ) u_rsp_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(rsp_push || marker_push),
-      .push_ready_o(rsp_queue_ready),
-      .push_data_i (rsp_entry),
-      .pop_valid_o (rsp_head_valid),
-      .pop_ready_i (rsp_pop),
-      .pop_data_o  (rsp_head),
-      .count_o     (rsp_count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (rsp_push || marker_push),
+      .in_ready_o (rsp_queue_ready),
+      .in_data_i  (rsp_entry),
+      .out_valid_o(rsp_head_valid),
+      .out_ready_i(rsp_pop),
+      .out_data_o (rsp_head),
+      .count_o    (rsp_count)
   );
 
   // purge markers are popped without being sent
@@ -487,6 +489,7 @@ module cmg_qlock_home #(
       event_q <= '0;
       err_valid_q <= 1'b0;
     end else begin
+      event_q <= '0;
       event_q.acq <= count_acq;
       event_q.acq_contended <= count_contended;
       event_q.wait_valid <= count_wait;

@@ -76,19 +76,20 @@ module cmg_slice #(
   logic         qlock_err_valid;
   cmg_err_rec_t qlock_err;
 
-  cmg_slice_fifo #(
+  cmg_fifo #(
       .Depth (QlockDepth),
       .data_t(req_flit_t)
   ) u_qlock_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(queue_push[QueueQlock]),
-      .push_ready_o(queue_ready[QueueQlock]),
-      .push_data_i (req_i),
-      .pop_valid_o (qlock_valid),
-      .pop_ready_i (qlock_ready),
-      .pop_data_o  (qlock_req),
-      .count_o     ()
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (queue_push[QueueQlock]),
+      .in_ready_o (queue_ready[QueueQlock]),
+      .in_data_i  (req_i),
+      .out_valid_o(qlock_valid),
+      .out_ready_i(qlock_ready),
+      .out_data_o (qlock_req),
+      .count_o    ()
   );
 
   cmg_qlock_home #(
@@ -128,19 +129,20 @@ module cmg_slice #(
 
   assign purge_done[0] = qlock_purge_done;
 
-  cmg_slice_fifo #(
+  cmg_fifo #(
       .Depth (LocalDepth),
       .data_t(req_flit_t)
   ) u_local_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(queue_push[QueueLocal]),
-      .push_ready_o(queue_ready[QueueLocal]),
-      .push_data_i (req_i),
-      .pop_valid_o (local_valid),
-      .pop_ready_i (local_ready),
-      .pop_data_o  (local_req),
-      .count_o     ()
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (queue_push[QueueLocal]),
+      .in_ready_o (queue_ready[QueueLocal]),
+      .in_data_i  (req_i),
+      .out_valid_o(local_valid),
+      .out_ready_i(local_ready),
+      .out_data_o (local_req),
+      .count_o    ()
   );
 
   cmg_slice_local #(
@@ -191,19 +193,21 @@ module cmg_slice #(
   logic                err_room;
   logic [ErrDropW-1:0] err_dropped_q;
 
-  cmg_slice_fifo #(
+  // a record that meets a full queue is dropped and counted, never held
+  cmg_fifo #(
       .Depth (ErrDepth),
       .data_t(cmg_err_rec_t)
   ) u_err_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(qlock_err_valid),
-      .push_ready_o(err_room),
-      .push_data_i (qlock_err),
-      .pop_valid_o (err_valid_o),
-      .pop_ready_i (err_ready_i),
-      .pop_data_o  (err_o),
-      .count_o     ()
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (qlock_err_valid && err_room),
+      .in_ready_o (err_room),
+      .in_data_i  (qlock_err),
+      .out_valid_o(err_valid_o),
+      .out_ready_i(err_ready_i),
+      .out_data_o (err_o),
+      .count_o    ()
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -90,19 +90,20 @@ module cmg_slice_local #(
     answer.payload = payload;
   end
 
-  cmg_slice_fifo #(
+  cmg_fifo #(
       .Depth (OutDepth),
       .data_t(rsp_flit_t)
   ) u_out_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(push),
-      .push_ready_o(out_ready),
-      .push_data_i (answer),
-      .pop_valid_o (rsp_valid_o),
-      .pop_ready_i (rsp_ready_i),
-      .pop_data_o  (rsp_o),
-      .count_o     ()
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (push),
+      .in_ready_o (out_ready),
+      .in_data_i  (answer),
+      .out_valid_o(rsp_valid_o),
+      .out_ready_i(rsp_ready_i),
+      .out_data_o (rsp_o),
+      .count_o    ()
   );
 
   // assertions
@@ -112,9 +113,9 @@ module cmg_slice_local #(
     else $error("purge completion count overflow");
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i && cmg_msg_class(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(req_valid_i && cmg_msg_class(
       req_i.hdr.mtype
-  ) != ClassReq |-> 1'b0)
+  ) != ClassReq))
   else $error("slice received a message that is not a request");
 `endif
 

@@ -17,7 +17,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cmg_csr.sv" -match "*'apb_req_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cmg_top.sv" -match "*'slice_*"
 
 // fifo occupancy outputs are left open where only the handshake is used
-lint_off -rule PINCONNECTEMPTY -file "*rtl/cmg_slice*.sv" -match "*'count_o'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/*.sv" -match "*'count_o'*"
 
 // the units of a slice built so far read none of the configuration
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cmg_slice.sv" -match "*'csr_cfg_i'*"

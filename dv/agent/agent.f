@@ -1,6 +1,6 @@
 +incdir+dv/agent
 rtl/cmg_pkg.sv
-rtl/cmg_agent_queue.sv
+rtl/cmg_fifo.sv
 rtl/cmg_agent_next.sv
 rtl/cmg_agent_window.sv
 rtl/cmg_agent_msg.sv

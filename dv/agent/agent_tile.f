@@ -1,10 +1,9 @@
 +incdir+dv/agent
 +define+AGENT_TILE
 rtl/cmg_pkg.sv
-rtl/cmg_axi_sub_fifo.sv
+rtl/cmg_fifo.sv
 rtl/cmg_axi_sub.sv
 rtl/cmg_gate_ctl.sv
-rtl/cmg_agent_queue.sv
 rtl/cmg_agent_next.sv
 rtl/cmg_agent_window.sv
 rtl/cmg_agent_msg.sv

@@ -1,5 +1,5 @@
 rtl/cmg_pkg.sv
-rtl/cmg_slice_fifo.sv
+rtl/cmg_fifo.sv
 rtl/cmg_ram_1r1w.sv
 dv/macros/fakeregfile_128x64.sv
 rtl/cmg_qlock_home.sv

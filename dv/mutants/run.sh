@@ -16,10 +16,13 @@ run_one() {
   mkdir -p "$dir"
   (cd "$root" && tar --exclude=./build --exclude=./.git -cf - .) | tar -xf - -C "$dir"
 
-  # the row names the line; its text must still be there
-  local current
-  current=$(sed -n "${line}p" "$dir/$file" | sed -e 's/^[[:space:]]*//')
-  if [ "$current" != "$old" ]; then
+  # the row names the line by number and text; after edits above it, the nearest line
+  # within 40 of the number with the same text is taken, else the line is gone
+  line=$(OLD_TEXT="$old" awk -v n="$line" '
+    { t = $0; sub(/^[[:space:]]+/, "", t) }
+    t == ENVIRON["OLD_TEXT"] { d = FNR - n; if (d < 0) d = -d; if (best == "" || d < bestd) { best = FNR; bestd = d } }
+    END { if (best != "" && bestd <= 40) print best }' "$dir/$file")
+  if [ -z "$line" ]; then
     echo "$id line-gone"
     return
   fi
@@ -91,5 +94,5 @@ while read -r id verdict; do
 done <<< "$results"
 total=$(grep -c . <<< "$results")
 echo "mutants: $killed killed of $total"
-echo "$killed passed, $bad failed"
+echo "mutants: $killed killed, $bad not killed"
 [ $bad -eq 0 ]

@@ -1,0 +1,14 @@
+#!/usr/bin/env bash
+# the draws behind mutants.tsv, in order; a later draw only adds rows
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+draw=dv/mutants/draw.sh
+$draw 101 tile_agent agent_core_random_s1 2 2 rtl/cmg_agent_window.sv rtl/cmg_agent_next.sv rtl/cmg_agent_msg.sv rtl/cmg_agent_queue.sv rtl/cmg_agent_core.sv
+$draw 102 tile_agent front_random_1 1 1 rtl/cmg_axi_sub.sv rtl/cmg_axi_sub_fifo.sv
+$draw 103 gate_ctl front_gate_completion 1 0 rtl/cmg_gate_ctl.sv
+$draw 104 recovery agent_core_reset_release 0 1 rtl/cmg_recovery.sv
+$draw 105 noc_router noc_small_random_1 2 1 rtl/cmg_noc_router.sv rtl/cmg_noc_input.sv rtl/cmg_noc_output.sv rtl/cmg_noc_rr_arb.sv rtl/cmg_fifo.sv
+$draw 106 noc_ni noc_small_random_1 1 1 rtl/cmg_noc_ni.sv
+$draw 107 qlock_home qlock_random 2 1 rtl/cmg_qlock_home.sv rtl/cmg_ram_1r1w.sv rtl/cmg_slice.sv rtl/cmg_slice_fifo.sv rtl/cmg_slice_merge.sv rtl/cmg_slice_local.sv
+$draw 108 csr csr_small_registers 1 1 rtl/cmg_csr.sv rtl/cmg_recovery_log.sv
+# M17 was pointed at csr_small_errlog before any run, because its line is in the error log

@@ -11,12 +11,14 @@ SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 
 BUILD_LISTS = $(sort $(wildcard dv/*/builds.lst))
 TEST_LISTS = $(sort $(wildcard dv/*/tests.lst))
-BUILD_NAMES = $(shell cat $(BUILD_LISTS) /dev/null | sed -e 's/\#.*//' | awk 'NF {print $$1}')
+# the longest builds first, so that make -j starts them early
+LONG_BUILDS = top_large noc_large top_small noc_small
+BUILD_NAMES = $(LONG_BUILDS) $(filter-out $(LONG_BUILDS),$(shell cat $(BUILD_LISTS) /dev/null | sed -e 's/\#.*//' | awk 'NF {print $$1}'))
 
 # shipped builds, checked by lint and elab
 TOPS = cmg_small cmg_large
 
-.PHONY: all build test lint elab model clean $(addprefix build-,$(BUILD_NAMES)) \
+.PHONY: all build test lint elab model mutants formal clean $(addprefix build-,$(BUILD_NAMES)) \
         $(addprefix lint-,$(TOPS)) $(addprefix elab-,$(TOPS))
 
 all: lint elab test
@@ -61,8 +63,17 @@ $(addprefix elab-,$(TOPS)): elab-%:
 	else grep -E 'ERROR|undriven' $$log | head -40; \
 	  grep -s -A12 Warning $(BUILD)/elab/$*.check | head -80; echo "elab $*: FAILED"; exit 1; fi
 
+# outside CI: both Murphi models, the reference rule's counterexample and the planted faults
 model:
-	$(MAKE) -C dv/murphi
+	$(MAKE) -C dv/murphi all reference faults
+
+# SymbiYosys proofs
+formal:
+	bash dv/formal/noc/run.sh $(BUILD)/formal
+
+# planted one-line faults of the enabled units, each on a copy of the RTL
+mutants:
+	bash dv/mutants/run.sh
 
 clean:
 	rm -rf $(BUILD)

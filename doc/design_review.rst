@@ -12,8 +12,8 @@ capacity rules went through the same review, and their cases follow in the
 second table.
 
 Test names are those of the Camiguin-SYNC verification plan, which also
-gives their state. "Planned" marks a test that has no name yet, with what it
-must do. The range home, AMO unit, waiter and barrier are not built in this
+gives their state and the known issues. "Planned" marks a test that has no
+name yet, with what it must do. The range home, AMO unit, waiter and barrier are not built in this
 release, so every test of theirs is planned.
 
 Architecture
@@ -45,15 +45,15 @@ Architecture
      - high
      - A 128-cycle clearing sweep after rst_ni. Queue-lock requests wait at
        the home until it ends, and INIT_STATUS bit 0 reports it.
-     - top_random_init, qlock_random_init
+     - top_random_init, qlock_sweep
    * - Q3
      - Four poisoned locks of one set are released with no waiter and keep
        their entries, so every other lock of that set is NACKed forever.
      - medium
      - A poisoned entry with an empty TAIL is evicted when its set is full,
        and the lost mark is logged (ErrPoisonEvicted).
-     - planned: poison four locks of one set, acquire a fifth, check its
-       grant and the error record
+     - qlock_poison (evictions in a full set and their error records at the
+       slice); at the top level planned
    * - Q4
      - A tile is reset while a NEXT register's ACQ is NACKed or in backoff.
        The register waits for a GRANT that never comes, and eight such
@@ -61,8 +61,9 @@ Architecture
      - medium
      - A NACK in the abandoned state, or a tile reset during backoff, frees
        the register.
-     - planned: tile reset during a NACK backoff, then eight acquires that
-       must all be accepted. make model (qlock_msg) covers the states.
+     - top_murphi_backoff_reset, top_murphi_nack_to_abandoned (reset during
+       a backoff and with a NACK in flight, then eight acquires),
+       agent_core_reset_abandoned, make model (qlock_msg)
    * - R1
      - A holds [0x100, 0x1FF], B waits on [0x180, 0x183], and A begins
        [0x180, 0x180] inside its own range. B's older waiting group blocks
@@ -135,7 +136,7 @@ Architecture
      - high
      - wake stays high while wait_ack is high, and a tile reset while
        wait_ack is high raises wake.
-     - top_gate_entry_race, front_gate_entry (completion in every cycle of
+     - top_gate_entry_race, front_gate_completion (completion in every cycle of
        the entry, controller latencies 0 to 3), assertions in cmg_gate_ctl
    * - G2
      - The core holds RREADY high and is gated. The completion drives
@@ -144,7 +145,7 @@ Architecture
      - high
      - RVALID of the held read is not raised while wait_ack is high, and
        wake stays high until that read's R handshake.
-     - top_gate_entry_race, front_gate_entry (RREADY high while gated, and
+     - top_gate_entry_race, front_gate_completion (RREADY high while gated, and
        an assertion that no R beat completes while the core clock is stopped)
    * - V1
      - Under a revoke policy, a short lease expires while A is still in its
@@ -162,7 +163,7 @@ Architecture
      - medium
      - Every buffer is at least as deep as the credit round trip, and a
        buffer holds only its own class's fields.
-     - noc_single_vc_rate, and the AMO throughput measurement (planned)
+     - noc_small_stream, and the AMO throughput measurement (planned)
    * - B2
      - The range home is about 83,000 cells, beyond what the layout machine
        routes, and the estimate for the small build fell far below its real
@@ -191,7 +192,7 @@ Later changes
      - The controller raises wait_ack first and stops the clock at least one
        cycle later, only if wait_req is still high. RVALID, once raised,
        stays high until its handshake.
-     - front_gate_entry, top_gate_entry_race
+     - front_gate_completion, top_gate_entry_race
    * - 2
      - The tile requests the gate while another AXI transfer of the core is
        open, so a command is repeated or a response lost across the stop.
@@ -199,7 +200,7 @@ Later changes
      - wait_req rises only when no other transfer is open and falls if a
        VALID appears before wait_ack. While wait_ack is high every READY and
        new B or R VALID is low, and a VALID seen then raises wake.
-     - top_axi_other_transfer_open, front_gate_entry
+     - top_axi_other_transfer_open, front_gate_completion
    * - 3
      - An asynchronous tile reset hits the NEXT registers and network logic
        that must keep running, and corrupts them.

@@ -709,7 +709,9 @@ The tile then runs its recovery sequence:
    release carries poison.
 2. Every NEXT register waiting for a lock is abandoned. When its grant
    arrives it passes the lock on at once in the same way, so the tile leaves
-   the middle of a queue without reordering the others.
+   the middle of a queue without reordering the others. The lock it passes
+   on keeps the poison mark of that grant, and under the poison policy it
+   carries poison in any case.
 3. A NEXT register that was NACKed or is waiting out a NACK backoff is freed
    at once, because no grant will come.
 4. A PURGE request goes to every slice. It follows every earlier request of

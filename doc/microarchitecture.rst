@@ -219,22 +219,39 @@ Credit loop
 -----------
 
 Each output keeps one credit counter per class, initialized to the depth of
-the next input buffer (``vc_depth``, 4 in both builds). Sending a flit takes
-a credit in the cycle the output register is loaded. The flit is written
-into the downstream buffer one edge later. When the downstream buffer pops
-the flit, the input returns the credit from a register one cycle after the
-pop, and the counter takes it back on the next edge. Every buffer must be at
-least as deep as this round trip, so that one class alone can send a flit on
-a link every cycle. The cycle-by-cycle length of the round trip is an open
-item below.
+the next input buffer (``vc_depth``, 4 in both builds). The round trip of one
+class on one link is 4 cycles:
+
+=====  ================================================================
+cycle  event
+=====  ================================================================
+t      the upstream output grants the flit, and its counter falls at the end of t
+t+1    the flit is in the upstream output register, and is written into the downstream buffer at the end of t+1
+t+2    the flit is allocated downstream and popped at the end of t+2
+t+3    the downstream input drives its registered credit, and the upstream counter rises at the end of t+3
+t+4    the returned credit can be used again
+=====  ================================================================
+
+A buffer of 4 entries therefore lets one class alone send a flit on a link
+every cycle, and an elaboration check rejects a smaller ``vc_depth``. The
+loops between a network interface and its router take 3 cycles.
 
 Arbitration bound
 -----------------
 
-Both arbiters are round-robin, and a grant that is not taken keeps its turn
-while it still requests. A flit at the head of its class buffer, holding a
-credit, therefore waits for a bounded number of grants at its input and its
-output. The number is an open item below.
+Allocation is separable, input first. Each input picks one of its classes
+round-robin among the heads that hold a credit, and a pick that loses at its
+output keeps its turn while it still requests. Each output then picks among
+the five inputs round-robin. At most two other classes of the same input
+take a turn before a given head, each turn lasts at most 5 cycles, and the
+output then serves at most k - 1 other inputs, where k is the number of
+inputs that XY routing lets reach it. A flit at the head of its class buffer
+that holds a credit therefore waits at most 14 grants of its output at the
+local output, 13 at the north and south outputs and 11 at the east and west
+outputs. The bound counts a period in which the flit stays at the head with a
+credit. If a flit of the same class from another input takes the last
+credit, a new period starts. The noc_small_arbitration and
+noc_large_arbitration tests measure the worst wait against these bounds.
 
 Latency budgets
 ===============
@@ -500,15 +517,3 @@ tile reset would corrupt the NEXT registers and network logic that keep
 running. Data registers (ARG0, ARG1, RESULT, NEXT register lock words and
 wait counters) have no reset because nothing reads them before they are
 written.
-
-Open items
-==========
-
-The following figures have not reached this manual yet. They belong to the
-router and are given by its designer:
-
-* the credit round trip of one link, cycle by cycle, and the resulting
-  minimum buffer depth (the structure is described under Credit loop),
-* the largest number of grants that a flit at the head of its class buffer,
-  holding a credit, can wait for at its router (the structure is described
-  under Arbitration bound).

@@ -36,17 +36,19 @@ cmg_clk_ctrl      clock controller per tile, with random latencies for
                   that no AXI handshake happens while the core clock is stopped
 ================  =============================================================
 
-The reference model, which is not written yet, is one SystemVerilog module
-of tasks and arrays, written from the interface specification alone. It holds per tile the
-window states, STATUS, RESULT, IRQ registers and NEXT registers, per lock a
-FIFO queue at its home, per domain the held and waiting range groups with
-the capacity block, the sync memory with its waiters, and the barriers. The
-top-level bench feeds it every accepted AXI beat and APB access, and it
-predicts every read value, response code and completion. Where the
-specification leaves an order free, the bench reports the order chosen by
-the design to the model (home acceptance order of ACQs, the serial order of
-AMOs on a word, the decision order of range groups), and the model checks
-that the choice is legal and that every result follows from it.
+The reference model (``cmg_ref_model``) is one SystemVerilog module of tasks
+and arrays, written from the interface specification alone. It holds per
+tile the window states, STATUS, RESULT and poison, and per lock its holder
+and its queue of waiters. The top-level bench feeds it every launch it
+makes, and it predicts every status code and checks every completion. The
+order in which concurrent ACQs from different tiles reach a home is free, so
+the model checks mutual exclusion, exactly one grant per acquire, nothing
+pending at the end and the poison mark on every grant, and it checks the
+grant order only where the specification makes it certain: waiters whose
+ACQs are launched far enough apart at zero load, and the queue that remains
+after a tile leaves it by reset. Lock-table occupancy is not modelled, so
+NACKs and evictions are not predicted at the top level. The range, AMO,
+waiter and barrier parts of the model join with their units.
 
 Units and their benches
 =======================
@@ -90,8 +92,8 @@ invariant                                     where it is checked
 at most one holder per lock                   top-level scoreboard on the hold bit of every
                                               window, Murphi message model
 no two overlapping held ranges                reference model after every range grant (not built)
-grants in request order per lock              top-level scoreboard against the home's acceptance
-                                              order, Murphi message model
+grants in request order per lock              reference model where the order is certain (see
+                                              above), Murphi message model
 oldest first among compatible range waiters   reference model on every range grant (not built)
 no lost or duplicated grant                   every accepted LOCK_ACQ completes exactly once, NEXT
                                               register assertions on unexpected messages, Murphi
@@ -128,14 +130,14 @@ The requirements name these corner cases, and each gets a directed test:
    * - back-to-back same-word AMOs through the bypass with a corrected ECC error
      - planned, AMO unit not built
    * - wake-all arriving during a clock-gate entry handshake
-     - planned at the top level, waiter not built. front_gate_entry and top_gate_entry_race place a lock completion in every cycle of the entry.
+     - planned at the top level, waiter not built. front_gate_completion and top_gate_entry_race place a lock completion in every cycle of the entry.
    * - the four-core scenario of "C-Lock: Energy- and Performance-Efficient Data Synchronization for Multicore Embedded System" (Section 3.5), with grant order 0, 2, 3 and gate order 3, 0, 2
      - planned, range home not built
 
 Resets are tested alone, in mid-traffic and with an access in the first
 cycle after they end: rst_ni in top_rst_mid_traffic, each tile_rst_ni in
 top_tile_reset_holding and top_tile_reset_queued, and both from random
-initial state in top_random_init and qlock_random_init.
+initial state in top_random_init and qlock_sweep.
 
 Top-level tests
 ===============
@@ -181,10 +183,10 @@ Top-level tests
    * - top_csr_access
      - Every APB register through the top, PSLVERR cases and reset values.
 
-Unit tests named in the design review are noc_random, noc_zero_load,
-noc_single_vc_rate, noc_arbitration_bound, front_random_bursts,
-front_gate_entry, agent_next_transitions, qlock_unit_random,
-qlock_random_init and header_check.
+Unit tests named in the design review are noc_small_random_1, noc_small_latency,
+noc_small_stream, noc_small_arbitration_1, front_random_1,
+front_gate_completion, agent_core_fwd_orders, qlock_random,
+qlock_sweep and header_check.
 
 Cover points
 ============

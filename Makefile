@@ -6,8 +6,11 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
+# the testbenches' timing coroutines make C++ files of over 10 MB, which gcc takes
+# over half an hour to build at the default -Os and about two minutes at -O0
 SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-            --x-assign unique --x-initial unique -O2 --build-jobs 2
+            --x-assign unique --x-initial unique -O2 --build-jobs 2 \
+            -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 BUILD_LISTS = $(sort $(wildcard dv/*/builds.lst))
 TEST_LISTS = $(sort $(wildcard dv/*/tests.lst))

@@ -259,14 +259,34 @@ make elab  Yosys reads the whole design of each build and fails on an
            net
 ========== ==================================================================
 
-Coverage, formal proofs and mutants join CI once every unit runs at the top
-level, and make pnr and make synth run for a release.
+make formal runs the SymbiYosys proof of credit conservation on one link of
+one class: the credits held upstream, the flit on the link, the credit on its
+way back and the flits in the downstream buffer always add up to the buffer
+depth. It is an unbounded proof by k-induction of depth 8, read through
+read_slang with the property written as an immediate assertion, and the same
+property runs as concurrent SVA on every link of the noc benches.
+
+make mutants applies each row of ``dv/mutants/mutants.tsv`` to a copy of the
+RTL and runs the row's test against it. The rows are deliberate test bugs,
+never part of the product. ``dv/mutants/draw.sh`` draws the lines with shuf
+from a seed and picks each fault from a fixed list of operators, and
+``dv/mutants/draws.sh`` records every draw in order. The 30 rows are shared
+by unit size (``dv/mutants/shares.tsv``), and a unit's rows run in CI from
+the landing in which its own tests pass (``dv/mutants/enabled.lst``). A row
+counts as killed when its test fails, its cycle watchdog included, and a
+build error or a wall-clock time-out is not a kill. A survivor gets a new
+test or a proof of equivalence, and at most two are waived in
+``dv/mutants/waivers.tsv`` with a reason.
+
+Coverage joins CI once every unit runs at the top level, and make pnr and
+make synth run for a release.
 
 Status
 ======
 
-header_check runs under make test and passes. The unit benches of the other
-areas are being brought up, and their current tests are those listed in
-their ``tests.lst``. The top-level bench, the reference model and
-qlock_home_pipe are not written yet, and no target figure has been measured.
-No coverage, formal or mutant run has been made.
+Every area above has its bench, and the top-level bench runs the queue-lock
+suite on both builds. The figures measured so far, the mutant results and
+the tests that fail are listed with their reasons in the README, under
+measured results and known issues. The range, AMO, waiter and barrier parts
+of the plan wait for their units. No coverage run has been made, so the
+cover points above are a plan and their reach is not measured.

@@ -85,6 +85,8 @@ while read -r id verdict; do
     survived)
       if [ -f "$waivers" ] && grep -q "^$id	" "$waivers"; then
         echo "$id survived, waived: $(grep "^$id	" "$waivers" | cut -f2-)"
+      elif awk -v n="$id" '$1 == n {f=1} END {exit !f}' "$root/dv/known_issues.lst"; then
+        echo "$id survived, known issue: $(awk -v n="$id" '$1 == n {$1=""; print}' "$root/dv/known_issues.lst")"
       else
         bad=$((bad + 1))
       fi

@@ -18,14 +18,16 @@
     return data;
   endfunction
 
-  // one core thread: locks on its own windows, plus other launches that end in codes
+  // one core thread: locks on its own windows, plus other launches that end in codes. Only one
+  // thread of a tile takes locks, because a core gated on one thread's WAIT read cannot run the
+  // release of a lock that its other thread holds, which would be a deadlock of the software.
   task automatic random_thread(int unsigned t, int unsigned first_window, int unsigned windows,
                                int unsigned operations, logic [LockAddrW-1:0] pool[$],
-                               bit lock_only = 1'b0);
+                               bit lock_only = 1'b0, bit no_locks = 1'b0);
     logic [5:0] status;
     for (int unsigned n = 0; n < operations && !stop_traffic; n++) begin
       int unsigned w = first_window + $urandom_range(windows - 1, 0);
-      int unsigned kind = lock_only ? 0 : $urandom_range(9, 0);
+      int unsigned kind = lock_only ? 0 : no_locks ? $urandom_range(9, 6) : $urandom_range(9, 0);
       if (kind < 6) begin
         logic [LockAddrW-1:0] lock = pool[$urandom_range(pool.size() - 1, 0)];
         if ($urandom_range(30, 0) == 0) lock[1:0] = 2'b01;
@@ -83,7 +85,7 @@
       fork
         automatic int unsigned tile = t;
         random_thread(tile, 0, 4, operations, pool);
-        random_thread(tile, 4, 4, operations, pool);
+        random_thread(tile, 4, 4, operations, pool, 1'b0, 1'b1);
       join_none
     end
     wait fork;

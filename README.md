@@ -92,7 +92,7 @@ says otherwise. Targets are the customer's.
 | uncontended acquire, LOCK_ACQ W beat to RVALID of the WAIT read | at most 4h + 12 cycles | exactly 4h + 12 at h = 0 to 4 (12 to 28 cycles); the small build has no tile 5 or 6 hops from a home | top_acquire_latency |
 | handoff, LOCK_REL W beat to wake of the gated waiter | at most 2h + 10 cycles, never through the home | 2h + 6 at h = 1 to 6; the home's ACQ counters do not move during a handoff | top_handoff_latency |
 | all 16 tiles on one lock, 20-cycle hold | every waiter within 15 handoffs, worst wait printed | worst 15 handoffs, worst wait 603 cycles | top_fairness_small |
-| all 64 tiles on one lock, 20-cycle hold | every waiter within 63 handoffs, worst wait printed | see known issues | top_fairness_large |
+| all 64 tiles on one lock, 20-cycle hold | every waiter within 63 handoffs, worst wait printed | worst 63 handoffs, worst wait 2,671 cycles | top_fairness_large |
 | AMO throughput | 1 per cycle per slice on distinct words | not measured, AMO unit not built | |
 | network zero-load latency, injection to ejection | 2(h + 1) cycles | exactly 2(h + 1) for every pair, h = 0 to 6 on 4x4 and 0 to 14 on 8x8 | noc_small_latency, noc_large_latency |
 | one class alone on a link | 1 flit per cycle | 200 flits in 200 cycles over 6 hops, each class | noc_small_stream |
@@ -121,11 +121,9 @@ runs and is reported without failing CI.
 
 | item | kind | reason |
 |---|---|---|
-| top_random_locks | failing test | random multi-lock traffic from 16 tiles with AXI backpressure reaches the 200,000-cycle watchdog with 26 windows still pending and one tile gated with wake low. Whether the design or the test's own lock order deadlocks is not known yet, so a hang in the design is not ruled out. |
-| top_rst_mid_traffic | failing test | after rst_ni in mid-traffic, three launches answer a different code than the model expects, and the test then reaches its watchdog. The cause, design or the AXI model's handling of transfers cut by reset, is not found yet. |
+| top_rst_mid_traffic | failing test | at rst_ni in mid-traffic, three launches whose transfers were cut by the reset answer 3 or 1 where the model expects 0. The AXI model is suspected of returning an undefined response for a cut transfer, which is not confirmed, so a design fault is not ruled out. |
 | M18 | surviving mutant | makes COUNTER_CLEAR readable, whose read data is zero in either version. It looks equivalent by reading, but the eqy proof did not pass and no proof is in place. |
 | M07, M12 | waived mutants | equivalent by reading, reasons in `dv/mutants/waivers.tsv`; not proved |
-| top_fairness_large | unmeasured target | see the row in measured results |
 | AMO throughput | unmeasured target | the AMO unit is not built |
 | cmg_tile_agent timing | missed target | -124 ps at the slow corner before the grant-path change, not run again since |
 | far atomics, SECDED sync memory, wait-on-address, range locks, barriers | features not built | their requests complete with status UNSUPPORTED |

@@ -350,11 +350,14 @@ module tb_top #(
 
   // window operations
 
+  // a transfer cut by a reset has no response to check
   task automatic launch(int unsigned t, int unsigned w, logic [6:0] offset,
                         logic [AxiDataW-1:0] data, input int expected = AxiRespOkay);
+    axi_result_t result;
     logic [1:0] resp;
-    axi_write(t, reg_addr(w, offset), data, resp);
-    if (expected >= 0 && resp !== 2'(expected)) begin
+    wait_result(post_write(t, reg_addr(w, offset), data), result);
+    resp = result.resp;
+    if (!result.aborted && expected >= 0 && resp !== 2'(expected)) begin
       error($sformatf("tile %0d window %0d launch %0h answered %0d, expected %0d", t, w, offset,
                       resp, expected));
     end

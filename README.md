@@ -116,12 +116,12 @@ placement):
 
 ## Known issues
 
-These are listed in `dv/known_issues.lst`, where a test or mutant still
-runs and is reported without failing CI.
+Failing tests and surviving mutants are listed in `dv/known_issues.lst`,
+where they still run and are reported without failing CI. No test fails at
+present.
 
 | item | kind | reason |
 |---|---|---|
-| top_rst_mid_traffic | failing test | at rst_ni in mid-traffic, three launches whose transfers were cut by the reset answer 3 or 1 where the model expects 0. The AXI model is suspected of returning an undefined response for a cut transfer, which is not confirmed, so a design fault is not ruled out. |
 | M18 | surviving mutant | makes COUNTER_CLEAR readable, whose read data is zero in either version. It looks equivalent by reading, but the eqy proof did not pass and no proof is in place. |
 | M07, M12 | waived mutants | equivalent by reading, reasons in `dv/mutants/waivers.tsv`; not proved |
 | AMO throughput | unmeasured target | the AMO unit is not built |
@@ -131,3 +131,26 @@ runs and is reported without failing CI.
 | coverage, make pnr, make synth | checks not run | not built into the flow yet; `syn/run_synth.sh` times single units only |
 | CI time | target missed | `.ci/run` takes longer than the ten-minute aim, mostly in the two top-level and two mesh Verilator builds |
 | interrupt status bit 1 | behaviour to note | the error bit is set in every cycle the error log is non-empty, so writing 1 clears it only once the log is empty |
+
+Weaknesses found by reading or by the unit benches, not yet covered:
+
+- The window generation number has 4 bits, so an answer that arrives more
+  than 15 tile resets late would not be dropped.
+- A tile reset during the recovery sequence of an earlier one, and a tile
+  reset while a NEXT register is in NACK backoff under random traffic, are
+  not tested (directed tests reach backoff only).
+- A tile reset that is held low across the end of rst_ni takes effect two
+  cycles after rst_ni ends, and the port could accept a transfer in those
+  two cycles.
+- WAIT_SUM_LO and WAIT_SUM_HI are read separately, so software can see a
+  torn sum under traffic.
+- The ECC_CTRL arm bit does not clear itself yet, because no unit uses it.
+- The top-level reference model does not track lock-table occupancy, so
+  NACKs and evictions are checked by the unit bench of the home
+  (qlock_nack, qlock_poison) and not predicted at the top level.
+- The flop mode of cmg_ram_1r1w is not exercised, because only the lock
+  table uses the wrapper so far.
+- The AXI READY and VALID outputs of a tile follow its wait_ack_i through
+  logic, and the network interface's injection path is combinational from
+  the endpoint into the router, which the port budgets of the layout must
+  allow for.

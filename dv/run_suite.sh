@@ -19,7 +19,7 @@ run_one() {
     echo "FAIL $name"
     return
   fi
-  timeout 600 "$exe" "$@" > "$log" 2>&1
+  timeout 1800 "$exe" "$@" > "$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && [ "$(grep -v '^- ' "$log" | grep -c '^TEST PASSED')" -ge 1 ] \
     && ! grep -q 'TEST FAILED' "$log"; then

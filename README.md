@@ -129,7 +129,7 @@ present.
 | far atomics, SECDED sync memory, wait-on-address, range locks, barriers | features not built | their requests complete with status UNSUPPORTED |
 | lease timers | feature not built | LEASE_LIMIT has no effect |
 | coverage, make pnr, make synth | checks not run | not built into the flow yet; `syn/run_synth.sh` times single units only |
-| CI time | target missed | `.ci/run` takes longer than the ten-minute aim, mostly in the two top-level and two mesh Verilator builds |
+| CI time | target missed | `.ci/run` took about 19 minutes on an 8-core machine (about 9 of them in the Verilator builds and 8 in the tests, most of those in the 8x8 mesh latency sweep), against the ten-minute aim |
 | interrupt status bit 1 | behaviour to note | the error bit is set in every cycle the error log is non-empty, so writing 1 clears it only once the log is empty |
 
 Weaknesses found by reading or by the unit benches, not yet covered:

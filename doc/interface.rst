@@ -410,6 +410,12 @@ PENDING until a value-changing AMO wakes it, which ends it with OK. A home has
 double-bit error in the word ends it with ECC. The alignment and range checks
 are those of AMO.
 
+A wake-one is never lost to a tile reset. When it reaches a window that the
+reset dropped, it goes back to the home, which wakes the next waiter on
+those bytes as if the AMO had woken it. If no waiter is left, an
+ErrWakeDropped record is logged with the sync address. A tile reset removes
+every waiter entry of the tile.
+
 Range locks
 -----------
 
@@ -516,6 +522,14 @@ The launch ends with MISUSE and sends nothing when m is 0 or above the tile
 count or the barrier lies beyond the build. At the home, an arrival whose m
 differs from the episode's, or a second arrival of one tile in one episode,
 ends with MISUSE and does not count toward the episode.
+
+A tile reset removes the tile's arrival from the episode in progress. The
+other members keep waiting, and the episode still needs m distinct tiles,
+so the reset tile (or another) must arrive again. While any arrival remains
+the episode keeps its m. When the removed arrival was the only one, the
+barrier is empty and the next arrival fixes m again. A release that the
+reset tile's window would have received is dropped with the window. Barrier
+waits are not counted in WAIT_SUM.
 
 Blocking on WAIT
 ----------------
@@ -804,16 +818,25 @@ offset  name            counts
 +0x0C   AMO             AMOs executed
 +0x10   WAIT            WAIT requests executed
 +0x14   BARRIER         barrier episodes released
-+0x18   WAIT_SUM_LO     sum of queue-lock wait cycles, bits [31:0]
-+0x1C   WAIT_SUM_HI     sum of queue-lock wait cycles, bits [63:32]
-+0x20   WAIT_MAX        largest queue-lock wait in cycles
++0x18   WAIT_SUM_LO     sum of wait cycles, bits [31:0]
++0x1C   WAIT_SUM_HI     sum of wait cycles, bits [63:32]
++0x20   WAIT_MAX        largest wait in cycles
 ======  ==============  ======================================================
 
-WAIT_SUM is one 64-bit counter that saturates as a whole. A queue-lock wait
-is measured by the waiter, from its ACQ leaving the tile to its grant
-arriving, and is reported to the lock's home after every grant passed on from
-a predecessor. Grants made by the home are not counted in WAIT_SUM or
-WAIT_MAX. Offsets +0x24 to +0x3C answer PSLVERR.
+WAIT_SUM is one 64-bit counter that saturates as a whole, and WAIT_MAX
+is the largest single wait. Three kinds of wait are counted at the slice
+that owns the object:
+
+* A queue-lock wait is measured by the waiter, from its ACQ leaving the tile
+  to its grant arriving, and is reported to the lock's home after every
+  grant passed on from a predecessor. Grants made by the home are not
+  counted.
+* A range group that had to wait counts the cycles from the decision that
+  made it wait to the decision that granted it, measured at the home. A
+  group granted at once, refused or purged is not counted.
+* A wait on an address that was recorded counts the cycles from its record
+  to its wake, measured at the home. A WAIT answered at once, with FULL, or
+  purged is not counted. Offsets +0x24 to +0x3C answer PSLVERR.
 
 Targets
 =======

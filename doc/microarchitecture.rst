@@ -99,7 +99,7 @@ code      message        class  from, to    tag              payload
 2         STAT           req    tile, home  NEXT index       lock address, wait cycles
 3         AMO            req    tile, home  gen, window      AMO view
 4         WAIT           req    tile, home  gen, window      AMO view (op LOAD, wake none)
-5         WAKE_RETURN    req    tile, home  gen, window      not used in this release
+5         WAKE_RETURN    req    tile, home  gen, window      AMO view (address and size of the wake)
 6         RANGE_ITEM     req    tile, home  gen, window      range view, count = item number
 7         RANGE_BEGIN    req    tile, home  gen, window      range view, count
 8         RANGE_END      req    tile, home  gen, window      range view, domain
@@ -166,6 +166,7 @@ forward              [9:7]       successor NEXT index
 response             [71:68]     status code
 response             [67]        poison
 response             [66]        handoff
+response             [65]        wake_one (WAIT_RSP)
 response             [63:0]      data
 ===================  ==========  ========================================
 
@@ -419,6 +420,159 @@ only after every earlier answer of the home.
 After rst_ni a sweep clears the table, writing one row in every bank per
 cycle (128 cycles). The slice holds queue-lock requests in its input queue
 until the sweep ends, which INIT_STATUS bit 0 reports.
+
+Home units
+==========
+
+``cmg_slice`` places five home units behind its dispatch. Each unit takes
+requests from its own input queue with a valid and ready handshake, and
+offers answers to the response merge the same way. A unit that sends an
+answer holds it until the merge takes it.
+
+==============  ==================================  =============================
+unit            requests taken                      answers
+==============  ==================================  =============================
+cmg_qlock_home  ACQ, REL, STAT, PURGE               GRANT, REL_DONE, NACK, FWD
+cmg_range_home  RANGE_ITEM, RANGE_BEGIN,            RANGE_RSP
+                RANGE_END, PURGE
+cmg_amo_unit    AMO, WAIT, WAKE_RETURN, PURGE       AMO_RSP, WAIT_RSP (MISMATCH,
+                                                    ECC)
+cmg_waiter      operations from the AMO pipeline    WAIT_RSP (OK, FULL)
+cmg_barrier     BARRIER, PURGE                      BARRIER_RSP
+==============  ==================================  =============================
+
+Common unit ports
+-----------------
+
+Every home unit has the ports below. The request and response flit types
+are type parameters (``req_flit_t``, ``rsp_flit_t``), and the build comes
+in as ``Cfg``.
+
+============  ===  ===================  ===========================================
+port          dir  type                 meaning
+============  ===  ===================  ===========================================
+clk_i         in   logic                clock
+rst_ni        in   logic                subsystem reset, active low
+slice_id_i    in   [SliceIdW-1:0]       slice number (strap)
+node_i        in   cmg_node_t           node of the slice, source of every answer
+req_valid_i   in   logic                a request is offered
+req_ready_o   out  logic                the request is taken
+req_i         in   req_flit_t           request flit
+rsp_valid_o   out  logic                an answer is offered
+rsp_ready_i   in   logic                the answer is taken
+rsp_o         out  rsp_flit_t           answer flit, destination and tag filled in
+purge_done_o  out  logic                one pulse per PURGE, see below
+event_o       out  cmg_slice_event_t    counter strobes and wait samples
+============  ===  ===================  ===========================================
+
+The waiter unit has no request port. It is fed by the AMO unit instead.
+Every answer carries the requester's tile as destination node
+(``cmg_tile_node``), the slice's tile number (``cmg_node_tile`` of
+``node_i``) as source, and the request's tag.
+
+A PURGE enters every unit queue in the same cycle. A unit raises
+``purge_done_o`` for one cycle once it has acted on the PURGE and every
+answer it accepted before the PURGE has been taken by the merge. The slice
+answers PURGE_DONE only after every unit has raised it, so PURGE_DONE never
+overtakes an earlier answer to the same tile (responses from one source to
+one destination arrive in order).
+
+Each unit drives only its own fields of ``event_o`` and leaves the others
+zero, and the slice ORs the five structs into a register. The fields are
+one-cycle strobes, and a wait sample is valid for one cycle in its lane
+(``WaitSrcQlock``, ``WaitSrcRange``, ``WaitSrcAddr``).
+
+=============  ==============  ============================================
+field          unit            strobe
+=============  ==============  ============================================
+acq            queue-lock      an ACQ accepted (granted or forwarded)
+acq_contended  queue-lock      an ACQ forwarded to a tail
+range_blocked  range home      a range group decided as waiting on arrival
+amo            AMO unit        an AMO executed (answered OK or ECC)
+wait_op        AMO unit        a WAIT executed (compared)
+barrier        barrier         an episode released
+wait_valid[0]  queue-lock      a STAT sample (wait of a handed-off lock)
+wait_valid[1]  range home      a waiting range group granted, cycles from
+                               its BEGIN decision to its grant decision
+wait_valid[2]  waiter          a recorded waiter woken, cycles from its
+                               record to its wake
+=============  ==============  ============================================
+
+Unit-specific ports
+-------------------
+
+====================  ===  ===================  =========================================
+port                  dir  type                 meaning
+====================  ===  ===================  =========================================
+**cmg_qlock_home**
+init_done_o           out  logic                the lock-table sweep has ended
+err_valid_o, err_o    out  cmg_err_rec_t        error record, one cycle
+**cmg_amo_unit**
+csr_cfg_i             in   cmg_csr_cfg_t        ECC injection address, masks and arm bit
+ecc_used_o            out  logic                the armed injection was applied
+init_done_o           out  logic                the sync memory has been zeroed
+wait_op_valid_o       out  logic                an operation for the waiter, one cycle
+wait_op_o             out  cmg_wait_op_t        the operation
+wait_room_i           in   logic                the waiter can take operations
+err_valid_o, err_o    out  cmg_err_rec_t        error record, one cycle
+**cmg_waiter**
+wait_op_valid_i       in   logic                see the AMO unit
+wait_op_i             in   cmg_wait_op_t
+wait_room_o           out  logic
+err_valid_o, err_o    out  cmg_err_rec_t        error record, one cycle
+====================  ===  ===================  =========================================
+
+The range home and the barrier unit log no errors.
+
+AMO unit and waiter
+-------------------
+
+The AMO unit passes one ``cmg_wait_op_t`` per cycle at most to the waiter,
+in pipeline order, with no backpressure:
+
+* ``WaitOpRecord`` for a WAIT whose word equals the expected value. The
+  waiter records it, or answers WAIT_RSP with FULL when no entry is free.
+* ``WaitOpWake`` for an AMO that changed the value and has wake mode ONE or
+  ALL, and for a WAKE_RETURN (mode ONE). ``sync_addr`` and ``size64`` are
+  those of the AMO, so the bytes written are the word for 64 bits and the
+  half selected by address bit 2 for 32 bits.
+* ``WaitOpPurge`` for a PURGE of ``tile``. The waiter drops every entry of
+  the tile, including from the middle of a list.
+
+``wait_room_i`` is a registered output of the waiter. When it is high in a
+cycle in which the AMO unit accepts a request, the waiter must be able to
+take that request's operation and every operation still in the AMO
+pipeline. The AMO unit accepts no request while ``wait_room_i`` is low, and
+it holds at most ``WaiterSlack - 1`` (7) operations between its accept
+stage and the waiter, so the waiter raises room only while it can absorb
+``WaiterSlack`` (8) more operations.
+
+A wake-one answer is a WAIT_RSP with status OK, ``wake_one`` set and a
+``cmg_wake_info_t`` in its data (the waking AMO's ``sync_addr`` and
+``size64``). A wake-all answer has ``wake_one`` clear. When a wake-one
+reaches a tile whose window was dropped by a tile reset (the tag's
+generation differs), the tile sends WAKE_RETURN with the AMO request view
+(``sync_addr`` and ``size64`` from the wake info, opcode LOAD, wake mode
+ONE) to the word's home, and the waiter wakes the next waiter. A WAKE_RETURN
+that finds no waiter is dropped and logged as ErrWakeDropped.
+
+Slice ports
+-----------
+
+Beyond the ports it had with the queue-lock home alone, ``cmg_slice`` has:
+
+===============  ===  =====  ==============================================
+port             dir  width  meaning
+===============  ===  =====  ==============================================
+mem_init_done_o  out  1      the sync memory has been zeroed (INIT_STATUS[1])
+ecc_used_o       out  1      the armed ECC injection was applied, so the CSR
+                             block clears ECC_CTRL[31]
+===============  ===  =====  ==============================================
+
+``init_done_o`` stays the lock-table sweep (INIT_STATUS[0]). The slice
+merges the error records of the queue-lock home, the AMO unit and the waiter
+into its error queue round-robin, and a record that meets a full queue is
+dropped and counted, never held.
 
 Range locks, far atomics, wait-on-address and barriers
 ======================================================

@@ -322,7 +322,7 @@ module cmg_csr #(
     end
 
     // the carry out of the sum saturates it
-    assign wait_sum_next = {1'b0, wait_sum_q[s]} + (SumW + 1)'(event_q[s].wait_cycles);
+    assign wait_sum_next = {1'b0, wait_sum_q[s]} + (SumW + 1)'(event_q[s].wait_cycles[WaitSrcQlock]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -331,10 +331,10 @@ module cmg_csr #(
       end else if (counter_clear[s]) begin
         wait_sum_q[s] <= '0;
         wait_max_q[s] <= '0;
-      end else if (event_q[s].wait_valid) begin
+      end else if (event_q[s].wait_valid[WaitSrcQlock]) begin
         wait_sum_q[s] <= wait_sum_next[SumW] ? '1 : wait_sum_next[SumW-1:0];
-        if (event_q[s].wait_cycles > wait_max_q[s]) begin
-          wait_max_q[s] <= event_q[s].wait_cycles;
+        if (event_q[s].wait_cycles[WaitSrcQlock] > wait_max_q[s]) begin
+          wait_max_q[s] <= event_q[s].wait_cycles[WaitSrcQlock];
         end
       end
     end

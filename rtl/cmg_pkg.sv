@@ -213,9 +213,16 @@ package cmg_pkg;
     cmg_status_e      status;
     logic             poison;
     logic             handoff;
-    logic [1:0]       unused;
+    logic             wake_one;
+    logic             unused;
     logic [DataW-1:0] data;
   } cmg_rsp_t;
+
+  // data of a WAIT_RSP that carries a wake-one, returned as WAKE_RETURN when its window is gone
+  typedef struct packed {
+    logic                 size64;
+    logic [SyncAddrW-1:0] sync_addr;
+  } cmg_wake_info_t;
 
   typedef struct packed {
     cmg_hdr_t               hdr;
@@ -448,16 +455,44 @@ package cmg_pkg;
     logic                 ecc_arm;
   } cmg_csr_cfg_t;
 
+  // wait-time samples, one lane per measuring unit
+  typedef enum logic [1:0] {
+    WaitSrcQlock = 2'd0,
+    WaitSrcRange = 2'd1,
+    WaitSrcAddr  = 2'd2
+  } cmg_wait_src_e;
+
+  localparam int unsigned NumWaitSrcs = 3;
+
   typedef struct packed {
-    logic             acq;
-    logic             acq_contended;
-    logic             range_blocked;
-    logic             amo;
-    logic             wait_op;
-    logic             barrier;
-    logic             wait_valid;
-    logic [StatW-1:0] wait_cycles;
+    logic                              acq;
+    logic                              acq_contended;
+    logic                              range_blocked;
+    logic                              amo;
+    logic                              wait_op;
+    logic                              barrier;
+    logic [NumWaitSrcs-1:0]            wait_valid;
+    logic [NumWaitSrcs-1:0][StatW-1:0] wait_cycles;
   } cmg_slice_event_t;
+
+  // AMO pipeline to waiter unit, in pipeline order
+  typedef enum logic [1:0] {
+    WaitOpRecord = 2'd0,
+    WaitOpWake   = 2'd1,
+    WaitOpPurge  = 2'd2
+  } cmg_wait_kind_e;
+
+  typedef struct packed {
+    cmg_wait_kind_e       kind;
+    cmg_wake_e            wake;
+    logic [SyncAddrW-1:0] sync_addr;
+    logic                 size64;
+    logic [TileIdW-1:0]   tile;
+    logic [TagW-1:0]      tag;
+  } cmg_wait_op_t;
+
+  // operations the waiter can always take once it has shown room
+  localparam int unsigned WaiterSlack = 8;
 
   typedef enum logic [3:0] {
     ErrNone          = 4'd0,

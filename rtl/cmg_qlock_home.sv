@@ -492,8 +492,8 @@ module cmg_qlock_home #(
       event_q <= '0;
       event_q.acq <= count_acq;
       event_q.acq_contended <= count_contended;
-      event_q.wait_valid <= count_wait;
-      event_q.wait_cycles <= count_wait ? s2_q.wait_cycles : '0;
+      event_q.wait_valid[WaitSrcQlock] <= count_wait;
+      event_q.wait_cycles[WaitSrcQlock] <= count_wait ? s2_q.wait_cycles : '0;
       err_valid_q <= evict;
     end
   end

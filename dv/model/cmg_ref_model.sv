@@ -131,6 +131,10 @@ module cmg_ref_model #(
     $display("ERROR [model %0d] %s", cycle, message);
   endfunction
 
+  // range locks and barriers, far atomics and wait-on-address
+  `include "cmg_ref_range.svh"
+  `include "cmg_ref_amo.svh"
+
   // hashes, written from the interface document
   function automatic logic [2:0] slice_hash(logic [LockAddrW-1:0] a);
     logic [2:0] h = '0;
@@ -299,67 +303,8 @@ module cmg_ref_model #(
         win[t][w].state = WinDone;
         win[t][w].code = StNotHeld;
       end
-      WinAmo, WinWaitAddr: begin
-        logic [3:0] opcode = data[CmdAmoOpLsb+:4];
-        logic [1:0] wake = data[CmdWakeLsb+:2];
-        sync_addr = data[SyncAddrW-1:0];
-        size64 = data[CmdSizeBit];
-        win[t][w].state = WinDone;
-        win[t][w].code = StMisuse;
-        if (!((size64 && sync_addr[2:0] != 0) || (!size64 && sync_addr[1:0] != 0) ||
-              sync_addr >= SyncLimit ||
-              (offset == WinAmo && (opcode > AmoCas || wake == 2'd3)))) begin
-          win[t][w].state = WinPending;
-          win[t][w].op = OpFinal;
-          win[t][w].final_code = StUnsupported;
-        end
-      end
-      WinRangeAdd: begin
-        logic [RangeAddrW:0] last;
-        logic [DomainW-1:0] domain = data[CmdDomainLsb+:DomainW];
-        bit misuse;
-        size = arg[t][w][0] > 64'h1_0000_0000 ? '1 : arg[t][w][0][RangeSizeW:0];
-        last = {1'b0, data[RangeAddrW-1:0]} + size - 1;
-        misuse = arg[t][w][0] == 0 || arg[t][w][0] > 64'h1_0000_0000 || last[RangeAddrW] ||
-            domain >= DomainsPerSlice * NumSlices;
-        if (now.state == WinCollect) begin
-          if (misuse || domain != now.domain || now.items == MaxRangeItems) begin
-            win[t][w].state = WinPending;
-            win[t][w].op = OpFinal;
-            win[t][w].final_code = StMisuse;
-          end else begin
-            win[t][w].items++;
-          end
-        end else if (misuse) begin
-          win[t][w].state = WinDone;
-          win[t][w].code = StMisuse;
-        end else begin
-          win[t][w].state = WinCollect;
-          win[t][w].items = 1;
-          win[t][w].domain = domain;
-        end
-      end
-      WinRangeBegin: begin
-        if (now.state == WinCollect) begin
-          win[t][w].state = WinPending;
-          win[t][w].op = OpFinal;
-          win[t][w].final_code = StUnsupported;
-        end else begin
-          win[t][w].state = WinDone;
-          win[t][w].code = StMisuse;
-        end
-      end
-      WinBarrier: begin
-        logic [BarrierW-1:0] barrier = data[CmdBarrierLsb+:BarrierW];
-        logic [MemberW-1:0] members = data[CmdMembersLsb+:MemberW];
-        win[t][w].state = WinDone;
-        win[t][w].code = StMisuse;
-        if (members != 0 && members <= NumTiles && (barrier >> 6) < NumSlices) begin
-          win[t][w].state = WinPending;
-          win[t][w].op = OpFinal;
-          win[t][w].final_code = StUnsupported;
-        end
-      end
+      WinAmo, WinWaitAddr: amo_launch(t, w, offset, data);
+      WinRangeAdd, WinRangeBegin, WinBarrier: range_launch(t, w, offset, data);
       default: ;
     endcase
     return 1'b0;

@@ -500,6 +500,8 @@ module tb_top #(
   `include "tests/top_interrupt_while_gated.svh"
   `include "tests/top_axi_other_transfer_open.svh"
   `include "tests/top_murphi.svh"
+  `include "tests/top_range.svh"
+  `include "tests/top_amo.svh"
 
   // watchdog and error limit, kept out of the test process so that its wait fork only
   // waits for the test's own threads
@@ -553,8 +555,10 @@ module tb_top #(
       "top_interrupt_while_gated": test_interrupt_while_gated();
       "top_axi_other_transfer_open": test_axi_other_transfer_open();
       default: begin
-        if (!murphi_known(test_name)) abort("unknown test");
-        murphi_test(test_name);
+        if (range_known(test_name)) range_test(test_name);
+        else if (amo_known(test_name)) amo_test(test_name);
+        else if (murphi_known(test_name)) murphi_test(test_name);
+        else abort("unknown test");
       end
     endcase
     repeat (20) @(posedge clk);

@@ -1,5 +1,6 @@
 -f dv/cmg_sim.f
 +incdir+dv/top
++incdir+dv/model
 dv/bfm/cmg_axi_master.sv
 dv/bfm/cmg_apb_master.sv
 dv/bfm/cmg_clk_ctrl.sv

@@ -533,7 +533,7 @@ in pipeline order, with no backpressure:
 * ``WaitOpRecord`` for a WAIT whose word equals the expected value. The
   waiter records it, or answers WAIT_RSP with FULL when no entry is free.
 * ``WaitOpWake`` for an AMO that changed the value and has wake mode ONE or
-  ALL, and for a WAKE_RETURN (mode ONE). ``sync_addr`` and ``size64`` are
+  ALL, and for a WAKE_RETURN (mode ONE, with ``returned`` set). ``sync_addr`` and ``size64`` are
   those of the AMO, so the bytes written are the word for 64 bits and the
   half selected by address bit 2 for 32 bits.
 * ``WaitOpPurge`` for a PURGE of ``tile``. The waiter drops every entry of
@@ -554,7 +554,8 @@ reaches a tile whose window was dropped by a tile reset (the tag's
 generation differs), the tile sends WAKE_RETURN with the AMO request view
 (``sync_addr`` and ``size64`` from the wake info, opcode LOAD, wake mode
 ONE) to the word's home, and the waiter wakes the next waiter. A WAKE_RETURN
-that finds no waiter is dropped and logged as ErrWakeDropped.
+that finds no waiter is dropped and logged as ErrWakeDropped, which the
+waiter tells from an AMO's wake by the ``returned`` bit.
 
 Slice ports
 -----------

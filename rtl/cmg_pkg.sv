@@ -484,6 +484,7 @@ package cmg_pkg;
 
   typedef struct packed {
     cmg_wait_kind_e       kind;
+    logic                 returned;
     cmg_wake_e            wake;
     logic [SyncAddrW-1:0] sync_addr;
     logic                 size64;

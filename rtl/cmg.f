@@ -16,6 +16,11 @@ rtl/cmg_agent_window.sv
 rtl/cmg_recovery.sv
 rtl/cmg_agent_core.sv
 rtl/cmg_tile_agent.sv
+rtl/cmg_amo_pkg.sv
+rtl/cmg_secded_enc.sv
+rtl/cmg_secded_dec.sv
+rtl/cmg_amo_alu.sv
+rtl/cmg_amo_unit.sv
 rtl/cmg_slice_local.sv
 rtl/cmg_slice_merge.sv
 rtl/cmg_qlock_home.sv

@@ -44,3 +44,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cmg_slice_local.sv" -match "*'req_i'*"
 // helper functions take a whole struct and read a few fields of it
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cmg_axi_sub.sv" -match "*Bits of function variable*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cmg_agent_window.sv" -match "*Bits of function variable*"
+
+// a unit reads only its own fields of the register configuration
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cmg_amo_unit.sv" -match "*'csr_cfg_i'*"

@@ -1,0 +1,1109 @@
+module tb_amo;
+
+  import cmg_pkg::*;
+
+  localparam cmg_cfg_t Cfg = CmgCfgSmall;
+  localparam int unsigned SliceId = 1;
+  localparam cmg_node_t SliceNode = 6'o22;
+  localparam int unsigned HomeTile = 10;
+  localparam int unsigned Words = 2048;
+  localparam int unsigned SweepCycles = 128;
+  localparam int unsigned CodeBits = 72;
+
+  // clock, reset and watchdog
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+  longint watchdog_limit;
+  string  test_name;
+  int     seed;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // device under test
+  logic             req_valid;
+  logic             req_ready;
+  cmg_req_flit_t    req_flit;
+  logic             rsp_valid;
+  logic             rsp_ready;
+  cmg_rsp_flit_t    rsp_flit;
+  logic             purge_done;
+  cmg_slice_event_t slice_event;
+  cmg_csr_cfg_t     csr_cfg;
+  logic             ecc_used;
+  logic             init_done;
+  logic             wait_op_valid;
+  cmg_wait_op_t     wait_op;
+  logic             wait_room;
+  logic             err_valid;
+  cmg_err_rec_t     err_rec;
+
+  cmg_amo_unit #(
+      .Cfg       (Cfg),
+      .req_flit_t(cmg_req_flit_t),
+      .rsp_flit_t(cmg_rsp_flit_t)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .slice_id_i     (SliceIdW'(SliceId)),
+      .node_i         (SliceNode),
+      .req_valid_i    (req_valid),
+      .req_ready_o    (req_ready),
+      .req_i          (req_flit),
+      .rsp_valid_o    (rsp_valid),
+      .rsp_ready_i    (rsp_ready),
+      .rsp_o          (rsp_flit),
+      .purge_done_o   (purge_done),
+      .event_o        (slice_event),
+      .csr_cfg_i      (csr_cfg),
+      .ecc_used_o     (ecc_used),
+      .init_done_o    (init_done),
+      .wait_op_valid_o(wait_op_valid),
+      .wait_op_o      (wait_op),
+      .wait_room_i    (wait_room),
+      .err_valid_o    (err_valid),
+      .err_o          (err_rec)
+  );
+
+  task automatic fail(string reason);
+    $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
+    $fatal(1, "TEST FAILED: %s", reason);
+  endtask
+
+  function automatic cmg_node_t node_of(int tile);
+    cmg_node_t node;
+    node.x = CoordW'(tile % Cfg.mesh_x);
+    node.y = CoordW'(tile / Cfg.mesh_x);
+    return node;
+  endfunction
+
+  function automatic logic [SyncAddrW-1:0] sync_addr_of(int word, bit half);
+    return SyncAddrW'(SliceId * 16384 + word * 8 + (half ? 4 : 0));
+  endfunction
+
+  // reference model of the sync memory, in the order the unit accepts requests
+
+  typedef enum int {
+    WordClean,
+    WordCorrectable,
+    WordDead
+  } word_state_e;
+
+  typedef struct {
+    bit              marker;
+    cmg_msg_e        mtype;
+    int              tile;
+    logic [TagW-1:0] tag;
+    cmg_status_e     status;
+    logic [63:0]     data;
+  } expect_rsp_t;
+
+  typedef struct {
+    cmg_wait_kind_e       kind;
+    bit                   returned;
+    cmg_wake_e            wake;
+    logic [SyncAddrW-1:0] sync_addr;
+    bit                   size64;
+    int                   tile;
+    logic [TagW-1:0]      tag;
+  } expect_wait_t;
+
+  typedef struct {
+    cmg_err_code_e code;
+    int            tile;
+    logic [39:0]   addr;
+  } expect_err_t;
+
+  logic         [63:0] model_value      [Words];
+  word_state_e         model_state      [Words];
+  expect_rsp_t         expect_rsp       [    $];
+  expect_wait_t        expect_wait      [    $];
+  expect_err_t         expect_err       [    $];
+  bit                  inject_armed;
+  int                  inject_word;
+  int                  inject_bits;
+  longint              model_amo;
+  longint              model_wait;
+  longint              model_ecc_used;
+  longint              model_corrected;
+  longint              model_fatal;
+  longint              model_wakes;
+  longint              model_records;
+  longint              model_mismatches;
+
+  function automatic void model_clear();
+    for (int word = 0; word < Words; word++) begin
+      model_value[word] = '0;
+      model_state[word] = WordClean;
+    end
+    expect_rsp.delete();
+    expect_wait.delete();
+    expect_err.delete();
+    inject_armed = 1'b0;
+  endfunction
+
+  // new value of an operation at its width, from the interface table
+  function automatic logic [63:0] amo_new_value(cmg_amo_op_e op, bit size64, logic [63:0] old,
+                                                logic [63:0] arg0, logic [63:0] arg1);
+    logic [63:0] mask;
+    logic [63:0] value;
+    bit          below_signed;
+    bit          below_unsigned;
+    mask = size64 ? '1 : 64'hFFFF_FFFF;
+    old  = old & mask;
+    arg0 = arg0 & mask;
+    arg1 = arg1 & mask;
+    if (size64) begin
+      below_signed = $signed(arg0) < $signed(old);
+    end else begin
+      below_signed = $signed(arg0[31:0]) < $signed(old[31:0]);
+    end
+    below_unsigned = arg0 < old;
+    case (op)
+      AmoLoad: value = old;
+      AmoSwap: value = arg0;
+      AmoAdd:  value = old + arg0;
+      AmoAnd:  value = old & arg0;
+      AmoOr:   value = old | arg0;
+      AmoXor:  value = old ^ arg0;
+      AmoSmin: value = below_signed ? arg0 : old;
+      AmoSmax: value = below_signed || arg0 == old ? old : arg0;
+      AmoUmin: value = below_unsigned ? arg0 : old;
+      AmoUmax: value = below_unsigned || arg0 == old ? old : arg0;
+      AmoCas:  value = old == arg1 ? arg0 : old;
+      default: value = old;
+    endcase
+    return value & mask;
+  endfunction
+
+  function automatic void model_write(int word, logic [63:0] value);
+    model_value[word] = value;
+    model_state[word] = WordClean;
+    if (inject_armed && word == inject_word) begin
+      model_state[word] = inject_bits == 1 ? WordCorrectable : WordDead;
+      inject_armed = 1'b0;
+      model_ecc_used++;
+    end
+  endfunction
+
+  function automatic void expect_answer(cmg_msg_e mtype, int tile, logic [TagW-1:0] tag,
+                                        cmg_status_e status, logic [63:0] data);
+    expect_rsp_t item;
+    item.marker = 1'b0;
+    item.mtype = mtype;
+    item.tile = tile;
+    item.tag = tag;
+    item.status = status;
+    item.data = data;
+    expect_rsp.push_back(item);
+  endfunction
+
+  function automatic void expect_wait_op(cmg_wait_kind_e kind, bit returned, cmg_wake_e wake,
+                                         logic [SyncAddrW-1:0] sync_addr, bit size64, int tile,
+                                         logic [TagW-1:0] tag);
+    expect_wait_t item;
+    item.kind = kind;
+    item.returned = returned;
+    item.wake = wake;
+    item.sync_addr = sync_addr;
+    item.size64 = size64;
+    item.tile = tile;
+    item.tag = tag;
+    expect_wait.push_back(item);
+  endfunction
+
+  function automatic void expect_error(cmg_err_code_e code, int tile,
+                                       logic [SyncAddrW-1:0] sync_addr);
+    expect_err_t item;
+    item.code = code;
+    item.tile = tile;
+    item.addr = 40'(sync_addr & ~SyncAddrW'(7));
+    expect_err.push_back(item);
+    if (code == ErrEccCorrected) begin
+      model_corrected++;
+    end else begin
+      model_fatal++;
+    end
+  endfunction
+
+  task automatic model_request(cmg_req_flit_t flit);
+    cmg_amo_req_t        amo;
+    int                  tile;
+    int                  word;
+    bit                  half;
+    logic         [63:0] stored;
+    logic         [63:0] old;
+    logic         [63:0] value;
+    expect_rsp_t         marker;
+    amo  = cmg_amo_req_t'(flit.payload);
+    tile = int'(flit.hdr.src);
+    word = int'(amo.sync_addr[13:3]);
+    half = amo.sync_addr[2];
+    case (flit.hdr.mtype)
+      MsgAmo, MsgWait: begin
+        if (flit.hdr.mtype == MsgAmo) begin
+          model_amo++;
+        end else begin
+          model_wait++;
+        end
+        if (model_state[word] == WordDead) begin
+          expect_error(ErrEccFatal, tile, amo.sync_addr);
+          expect_answer(flit.hdr.mtype == MsgAmo ? MsgAmoRsp : MsgWaitRsp, tile, flit.hdr.tag,
+                        StEcc, '0);
+          return;
+        end
+        stored = model_value[word];
+        old = amo.size64 ? stored : (half ? stored >> 32 : stored & 64'hFFFF_FFFF);
+        if (model_state[word] == WordCorrectable) begin
+          expect_error(ErrEccCorrected, tile, amo.sync_addr);
+        end
+        if (flit.hdr.mtype == MsgWait) begin
+          if (model_state[word] == WordCorrectable) begin
+            model_write(word, stored);
+          end
+          if (old == (amo.size64 ? amo.operand : amo.operand & 64'hFFFF_FFFF)) begin
+            model_records++;
+            expect_wait_op(WaitOpRecord, 1'b0, WakeNone, amo.sync_addr, amo.size64, tile,
+                           flit.hdr.tag);
+          end else begin
+            model_mismatches++;
+            expect_answer(MsgWaitRsp, tile, flit.hdr.tag, StMismatch, '0);
+          end
+          return;
+        end
+        value = amo_new_value(amo.op, amo.size64, old, amo.operand, amo.compare);
+        expect_answer(MsgAmoRsp, tile, flit.hdr.tag, StOk, old);
+        if (amo.op != AmoLoad || model_state[word] == WordCorrectable) begin
+          if (amo.size64) begin
+            model_write(word, value);
+          end else if (half) begin
+            model_write(word, {value[31:0], stored[31:0]});
+          end else begin
+            model_write(word, {stored[63:32], value[31:0]});
+          end
+        end
+        if (value != old && (amo.wake == WakeOne || amo.wake == WakeAll)) begin
+          model_wakes++;
+          expect_wait_op(WaitOpWake, 1'b0, amo.wake, amo.sync_addr, amo.size64, tile, flit.hdr.tag);
+        end
+      end
+      MsgWakeReturn: begin
+        expect_wait_op(WaitOpWake, 1'b1, WakeOne, amo.sync_addr, amo.size64, tile, flit.hdr.tag);
+      end
+      MsgPurge: begin
+        expect_wait_op(WaitOpPurge, 1'b0, WakeNone, '0, 1'b0, tile, '0);
+        marker = '{
+            marker: 1'b1,
+            mtype: MsgPurgeDone,
+            tile: tile,
+            tag: '0,
+            status: StOk,
+            data: '0
+        };
+        expect_rsp.push_back(marker);
+      end
+      default: fail($sformatf("test sent %s to the AMO unit", flit.hdr.mtype.name()));
+    endcase
+  endtask
+
+  // request driver
+
+  cmg_req_flit_t send_queue      [$];
+  int            gap_percent;
+  int            ready_percent;
+  int            room_percent;
+  bit            req_taken;
+  longint        req_count;
+  longint        first_req_cycle;
+  longint        last_req_cycle;
+
+  function automatic cmg_req_flit_t make_req(cmg_msg_e mtype, int tile, int tag, int word, bit half,
+                                             bit size64, cmg_amo_op_e op, cmg_wake_e wake,
+                                             logic [63:0] operand, logic [63:0] compare);
+    cmg_req_flit_t flit;
+    cmg_amo_req_t  amo;
+    amo = '0;
+    amo.sync_addr = sync_addr_of(word, size64 ? 1'b0 : half);
+    amo.op = op;
+    amo.size64 = size64;
+    amo.wake = wake;
+    amo.operand = operand;
+    amo.compare = compare;
+    flit = '0;
+    flit.hdr.mtype = mtype;
+    flit.hdr.dst = SliceNode;
+    flit.hdr.src = TileIdW'(tile);
+    flit.hdr.tag = TagW'(tag);
+    flit.payload = amo;
+    return flit;
+  endfunction
+
+  task automatic send_amo(int word, bit half, bit size64, cmg_amo_op_e op,
+                          cmg_wake_e wake = WakeNone, logic [63:0] operand = '0,
+                          logic [63:0] compare = '0, int tile = -1);
+    send_queue.push_back(make_req(
+                         MsgAmo,
+                         tile < 0 ? $urandom_range(
+                             Cfg.num_tiles - 1
+                         ) : tile,
+                         $urandom_range(
+                             255
+                         ),
+                         word,
+                         half,
+                         size64,
+                         op,
+                         wake,
+                         operand,
+                         compare
+                         ));
+  endtask
+
+  task automatic send_wait(int word, bit half, bit size64, logic [63:0] expected, int tile = -1);
+    send_queue.push_back(make_req(
+                         MsgWait,
+                         tile < 0 ? $urandom_range(
+                             Cfg.num_tiles - 1
+                         ) : tile,
+                         $urandom_range(
+                             255
+                         ),
+                         word,
+                         half,
+                         size64,
+                         AmoLoad,
+                         WakeNone,
+                         expected,
+                         '0
+                         ));
+  endtask
+
+  task automatic send_other(cmg_msg_e mtype, int tile, int word = 0, bit half = 1'b0,
+                            bit size64 = 1'b0);
+    send_queue.push_back(make_req(
+                         mtype,
+                         tile,
+                         $urandom_range(
+                             255
+                         ),
+                         word,
+                         half,
+                         size64,
+                         AmoLoad,
+                         mtype == MsgWakeReturn ? WakeOne : WakeNone,
+                         '0,
+                         '0
+                         ));
+  endtask
+
+  always @(negedge clk) begin
+    bit idle;
+    idle = !req_valid || req_taken;
+    req_taken = 1'b0;
+    if (idle) begin
+      req_valid <= 1'b0;
+      if (send_queue.size() > 0 && $urandom_range(99) >= gap_percent) begin
+        req_flit  <= send_queue.pop_front();
+        req_valid <= 1'b1;
+      end
+    end
+    rsp_ready <= $urandom_range(99) < ready_percent;
+    wait_room <= $urandom_range(99) < room_percent;
+  end
+
+  // monitors
+
+  bit            rsp_waiting;
+  cmg_rsp_flit_t rsp_held;
+  longint        seen_amo;
+  longint        seen_wait;
+  longint        seen_ecc_used;
+  longint        seen_purges;
+  longint        ops_while_closed;
+  longint        worst_while_closed;
+  bit            clear_arm;
+
+  task automatic check_rsp(cmg_rsp_flit_t flit);
+    expect_rsp_t item;
+    cmg_rsp_t    payload;
+    payload = cmg_rsp_t'(flit.payload);
+    if (expect_rsp.size() == 0) begin
+      fail($sformatf("unexpected %s to node %o", flit.hdr.mtype.name(), flit.hdr.dst));
+    end
+    item = expect_rsp.pop_front();
+    if (item.marker) begin
+      fail($sformatf("%s sent where a PURGE of tile %0d was due", flit.hdr.mtype.name(), item.tile
+           ));
+    end
+    if (flit.hdr.mtype != item.mtype || flit.hdr.dst != node_of(
+            item.tile
+        ) || int'(flit.hdr.src) != HomeTile || flit.hdr.tag != item.tag ||
+            payload.status != item.status || payload.data != item.data || payload.poison ||
+            payload.handoff || payload.wake_one) begin
+      fail($sformatf(
+           "answer mismatch: got %s dst %o tag %0d %s data %h, expected %s tile %0d tag %0d %s data %h",
+           flit.hdr.mtype.name(),
+           flit.hdr.dst,
+           flit.hdr.tag,
+           payload.status.name(),
+           payload.data,
+           item.mtype.name(),
+           item.tile,
+           item.tag,
+           item.status.name(),
+           item.data
+           ));
+    end
+  endtask
+
+  task automatic check_wait_op(cmg_wait_op_t op);
+    expect_wait_t item;
+    bit           good;
+    if (expect_wait.size() == 0) begin
+      fail($sformatf("unexpected wait operation %s", op.kind.name()));
+    end
+    item = expect_wait.pop_front();
+    good = op.kind == item.kind;
+    case (item.kind)
+      WaitOpRecord: begin
+        good &= op.sync_addr == item.sync_addr && op.size64 == item.size64 &&
+            int'(op.tile) == item.tile && op.tag == item.tag && !op.returned;
+      end
+      WaitOpWake: begin
+        good &= op.sync_addr == item.sync_addr && op.size64 == item.size64 &&
+            op.wake == item.wake && op.returned == item.returned;
+      end
+      default: begin
+        good &= int'(op.tile) == item.tile;
+      end
+    endcase
+    if (!good) begin
+      fail($sformatf(
+           "wait operation mismatch: got %s addr %h size64 %0d wake %0d returned %0d tile %0d, expected %s addr %h size64 %0d wake %0d returned %0d tile %0d",
+           op.kind.name(),
+           op.sync_addr,
+           op.size64,
+           op.wake,
+           op.returned,
+           op.tile,
+           item.kind.name(),
+           item.sync_addr,
+           item.size64,
+           item.wake,
+           item.returned,
+           item.tile
+           ));
+    end
+  endtask
+
+  task automatic check_err(cmg_err_rec_t record);
+    expect_err_t item;
+    if (expect_err.size() == 0) begin
+      fail($sformatf("unexpected error record %s addr %h", record.code.name(), record.addr));
+    end
+    item = expect_err.pop_front();
+    if (record.code != item.code || int'(record.tile) != item.tile ||
+        int'(record.slice) != SliceId || record.addr != item.addr) begin
+      fail($sformatf(
+           "error record mismatch: got %s tile %0d slice %0d addr %h, expected %s tile %0d addr %h",
+           record.code.name(),
+           record.tile,
+           record.slice,
+           record.addr,
+           item.code.name(),
+           item.tile,
+           item.addr
+           ));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      rsp_waiting = 1'b0;
+    end else begin
+      cycle <= cycle + 1;
+      if (cycle > watchdog_limit) begin
+        fail("watchdog expired");
+      end
+      if (req_valid && req_ready) begin
+        if (!init_done) begin
+          fail("request accepted before the zeroing sweep ended");
+        end
+        if (!wait_room) begin
+          fail("request accepted while the waiter showed no room");
+        end
+        if (req_count == 0) begin
+          first_req_cycle = cycle;
+        end
+        last_req_cycle = cycle;
+        req_count++;
+        model_request(req_flit);
+        req_taken = 1'b1;
+      end
+      if (!init_done && (rsp_valid || wait_op_valid || err_valid || ecc_used || purge_done)) begin
+        fail("output before the zeroing sweep ended");
+      end
+      if (rsp_waiting && (!rsp_valid || rsp_flit != rsp_held)) begin
+        fail("answer withdrawn or changed while not taken");
+      end
+      rsp_waiting = rsp_valid && !rsp_ready;
+      rsp_held = rsp_flit;
+      if (rsp_valid && rsp_ready) begin
+        check_rsp(rsp_flit);
+      end
+      if (purge_done) begin
+        seen_purges++;
+        if (rsp_valid) begin
+          fail("purge done while an answer is offered");
+        end
+        if (expect_rsp.size() == 0 || !expect_rsp[0].marker) begin
+          fail("purge done before every earlier answer was taken, or with no PURGE");
+        end
+        void'(expect_rsp.pop_front());
+      end
+      if (wait_op_valid) begin
+        check_wait_op(wait_op);
+      end
+      if (wait_room) begin
+        ops_while_closed = 0;
+      end else if (wait_op_valid) begin
+        ops_while_closed++;
+        if (ops_while_closed > worst_while_closed) begin
+          worst_while_closed = ops_while_closed;
+        end
+        if (ops_while_closed > WaiterSlack) begin
+          fail("more wait operations after room fell than the waiter slack");
+        end
+      end
+      if (err_valid) begin
+        check_err(err_rec);
+      end
+      if (slice_event.amo) begin
+        seen_amo++;
+      end
+      if (slice_event.wait_op) begin
+        seen_wait++;
+      end
+      if (slice_event.acq || slice_event.acq_contended || slice_event.range_blocked ||
+          slice_event.barrier || slice_event.wait_valid != '0) begin
+        fail("AMO unit drove an event field of another unit");
+      end
+      if (ecc_used) begin
+        seen_ecc_used++;
+        if (!csr_cfg.ecc_arm) begin
+          fail("ecc_used without an armed injection");
+        end
+        clear_arm = 1'b1;
+      end
+    end
+  end
+
+  // the register block clears the arm bit in the cycle after ecc_used
+  always @(negedge clk) begin
+    if (clear_arm) begin
+      csr_cfg.ecc_arm <= 1'b0;
+      clear_arm = 1'b0;
+    end
+  end
+
+  // test helpers
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_init();
+    longint start;
+    start = cycle;
+    while (!init_done) begin
+      @(posedge clk);
+    end
+    $display("- zeroing sweep finished %0d cycles after reset", cycle - start);
+    if (cycle - start > SweepCycles + 2) begin
+      fail("zeroing sweep took too long");
+    end
+  endtask
+
+  task automatic drain(int margin = 20);
+    while (send_queue.size() > 0 || req_valid || expect_rsp.size() > 0 ||
+           expect_wait.size() > 0 || expect_err.size() > 0) begin
+      @(posedge clk);
+    end
+    repeat (margin) @(posedge clk);
+  endtask
+
+  task automatic arm_injection(int word, int bits, int slice = SliceId);
+    logic [CodeBits-1:0] mask;
+    int                  first;
+    int                  second;
+    drain();
+    first = $urandom_range(CodeBits - 1);
+    do begin
+      second = $urandom_range(CodeBits - 1);
+    end while (second == first);
+    mask = '0;
+    mask[first] = 1'b1;
+    if (bits == 2) begin
+      mask[second] = 1'b1;
+    end
+    @(negedge clk);
+    csr_cfg.ecc_addr = SyncAddrW'(slice * 16384 + word * 8);
+    csr_cfg.ecc_mask = mask;
+    @(negedge clk);
+    csr_cfg.ecc_arm = 1'b1;
+    if (slice == SliceId) begin
+      inject_armed = 1'b1;
+      inject_word  = word;
+      inject_bits  = bits;
+    end
+    $display("- injection armed at word %0d, bits %0d and %0d of %0d", word, first,
+             bits == 2 ? second : first, bits);
+    @(posedge clk);
+  endtask
+
+  task automatic final_checks();
+    drain();
+    if (seen_amo != model_amo || seen_wait != model_wait) begin
+      fail($sformatf(
+           "events: %0d AMOs %0d WAITs, model %0d and %0d",
+           seen_amo,
+           seen_wait,
+           model_amo,
+           model_wait
+           ));
+    end
+    if (seen_ecc_used != model_ecc_used) begin
+      fail($sformatf("ecc_used pulsed %0d times, model %0d", seen_ecc_used, model_ecc_used));
+    end
+    $display(
+        "- %0d requests: %0d AMOs, %0d WAITs (%0d recorded, %0d mismatched), %0d wakes, %0d purges",
+        req_count, model_amo, model_wait, model_records, model_mismatches, model_wakes,
+        seen_purges);
+    $display("- ECC: %0d corrected, %0d uncorrectable, %0d injections used", model_corrected,
+             model_fatal, model_ecc_used);
+    $display("- at most %0d wait operations arrived while the waiter showed no room",
+             worst_while_closed);
+  endtask
+
+  // operands near the interesting values of each width
+  function automatic logic [63:0] pick_operand(bit size64, logic [63:0] current);
+    int kind;
+    kind = $urandom_range(9);
+    case (kind)
+      0: return '0;
+      1: return current;
+      2: return current + 1;
+      3: return size64 ? 64'h8000_0000_0000_0000 : 64'h8000_0000;
+      4: return size64 ? 64'h7FFF_FFFF_FFFF_FFFF : 64'h7FFF_FFFF;
+      5: return '1;
+      6: return 64'($urandom_range(15));
+      default: return {$urandom, $urandom};
+    endcase
+  endfunction
+
+  function automatic logic [63:0] current_of(int word, bit half, bit size64);
+    if (size64) begin
+      return model_value[word];
+    end
+    return half ? model_value[word] >> 32 : model_value[word] & 64'hFFFF_FFFF;
+  endfunction
+
+  // random requests over a pool of words, generated a little ahead of the model
+  task automatic random_ops(int count, int pool_size, bit with_others);
+    int pool[$];
+    for (int i = 0; i < pool_size; i++) begin
+      pool.push_back(pool_size >= Words ? i : $urandom_range(Words - 1));
+    end
+    for (int i = 0; i < count; i++) begin
+      int          word;
+      bit          half;
+      bit          size64;
+      int          kind;
+      logic [63:0] current;
+      while (send_queue.size() >= 2) begin
+        @(posedge clk);
+      end
+      word = pool[$urandom_range(pool.size()-1)];
+      half = $urandom_range(1);
+      size64 = $urandom_range(1);
+      current = current_of(word, half, size64);
+      kind = $urandom_range(99);
+      if (kind < 75) begin
+        send_amo(word, half, size64, cmg_amo_op_e'($urandom_range(AmoCas)),
+                 cmg_wake_e'($urandom_range(2)), pick_operand(size64, current), $urandom_range(1
+                 ) ? current : pick_operand(size64, current));
+      end else if (kind < 90 || !with_others) begin
+        send_wait(word, half, size64, $urandom_range(1) ? current : pick_operand(size64, current));
+      end else if (kind < 96) begin
+        send_other(MsgWakeReturn, $urandom_range(Cfg.num_tiles - 1), word, half, size64);
+      end else begin
+        send_other(MsgPurge, $urandom_range(Cfg.num_tiles - 1));
+      end
+    end
+  endtask
+
+  task automatic random_phases(int pool_size);
+    ready_percent = 60;
+    room_percent  = 80;
+    gap_percent   = 20;
+    random_ops(3000, pool_size, 1'b1);
+    drain();
+    ready_percent = 20;
+    room_percent  = 50;
+    gap_percent   = 0;
+    random_ops(1500, pool_size, 1'b1);
+    drain();
+    ready_percent = 100;
+    room_percent  = 100;
+    gap_percent   = 0;
+    random_ops(1500, pool_size, 1'b1);
+    drain();
+  endtask
+
+  // tests
+
+  // every opcode on both sizes and halves, one word at a time
+  task automatic test_ops();
+    for (int op = 0; op <= int'(AmoCas); op++) begin
+      for (int size = 0; size < 2; size++) begin
+        for (int half = 0; half < 2; half++) begin
+          for (int i = 0; i < 6; i++) begin
+            int word;
+            word = $urandom_range(Words - 1);
+            send_amo(word, half, size, AmoSwap, WakeNone, {$urandom, $urandom});
+            drain(2);
+            send_amo(word, half, size, cmg_amo_op_e'(op), cmg_wake_e'($urandom_range(2)),
+                     pick_operand(size, current_of(word, half, size)), i % 2 == 0 ? current_of(
+                     word, half, size) : {$urandom, $urandom});
+            send_amo(word, !half, size, AmoLoad);
+            drain(2);
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic test_few_words();
+    random_phases(4);
+  endtask
+
+  task automatic test_many_words();
+    random_phases(512);
+  endtask
+
+  // back-to-back requests, no backpressure
+  task automatic test_throughput();
+    longint cycles;
+    real    rate;
+    for (int pass = 0; pass < 2; pass++) begin
+      drain();
+      req_count = 0;
+      for (int i = 0; i < 400; i++) begin
+        send_amo(pass == 0 ? (i * 37) % Words : 99, $urandom_range(1), $urandom_range(1),
+                 cmg_amo_op_e'($urandom_range(AmoCas)), cmg_wake_e'($urandom_range(2)), {
+                 $urandom, $urandom}, '0);
+      end
+      drain();
+      cycles = last_req_cycle - first_req_cycle + 1;
+      rate   = real'(req_count) / real'(cycles);
+      $display("- throughput on %s: %0d AMOs accepted in %0d cycles, %.3f per cycle",
+               pass == 0 ? "distinct words" : "one word", req_count, cycles, rate);
+      if (pass == 0 && cycles > req_count) begin
+        fail("AMOs on distinct words below one per cycle");
+      end
+      if (pass == 1 && cycles > 2 * req_count) begin
+        fail("AMOs on one word below one per two cycles");
+      end
+    end
+  endtask
+
+  // a stream of same-word operations through the bypass
+  task automatic same_word_stream(int word, int count);
+    for (int i = 0; i < count; i++) begin
+      bit size64;
+      bit half;
+      size64 = $urandom_range(1);
+      half   = $urandom_range(1);
+      if (i % 5 == 4) begin
+        send_wait(word, half, size64, current_of(word, half, size64));
+      end else begin
+        send_amo(word, half, size64, cmg_amo_op_e'($urandom_range(AmoCas)),
+                 cmg_wake_e'($urandom_range(2)), pick_operand(size64, current_of(word, half, size64)
+                 ), current_of(word, half, size64));
+      end
+    end
+  endtask
+
+  task automatic ecc_case(int bits, bit injected_in_stream, bit first_is_load);
+    int     word;
+    longint errors_before;
+    errors_before = bits == 1 ? model_corrected : model_fatal;
+    word = $urandom_range(Words - 1);
+    send_amo(word, 1'b0, 1'b1, AmoSwap, WakeNone, {$urandom, $urandom});
+    drain();
+    arm_injection(word, bits);
+    if (!injected_in_stream) begin
+      send_amo(word, 1'b0, 1'b1, AmoAdd, WakeNone, 64'd3);
+      drain();
+      if (seen_ecc_used != model_ecc_used) begin
+        fail("injection not used by the next write");
+      end
+    end
+    // the first operation writes with the injection or meets it in memory
+    if (first_is_load) begin
+      send_amo(word, $urandom_range(1), $urandom_range(1), AmoLoad);
+      drain();
+      send_wait(word, 1'b0, 1'b1, current_of(word, 1'b0, 1'b1));
+      drain();
+    end
+    same_word_stream(word, 24);
+    drain();
+    send_amo(word, 1'b0, 1'b1, AmoLoad);
+    send_amo(word, 1'b1, 1'b0, AmoLoad);
+    drain();
+    if ((bits == 1 ? model_corrected : model_fatal) == errors_before) begin
+      fail("the injected error was never met");
+    end
+    if (seen_ecc_used != model_ecc_used || inject_armed) begin
+      fail("injection not used by the next write");
+    end
+  endtask
+
+  task automatic test_ecc_single();
+    for (int i = 0; i < 12; i++) begin
+      ecc_case(1, i % 2 == 1, i % 4 >= 2);
+    end
+    if (model_corrected < 12) begin
+      fail("fewer corrected errors than injections");
+    end
+  endtask
+
+  task automatic test_ecc_double();
+    int word;
+    for (int i = 0; i < 12; i++) begin
+      ecc_case(2, i % 2 == 1, i % 4 >= 2);
+    end
+    // an injection armed for another slice is never used here
+    word = $urandom_range(Words - 1);
+    arm_injection(word, 1, 0);
+    send_amo(word, 1'b0, 1'b1, AmoSwap, WakeNone, 64'h1234);
+    send_amo(word, 1'b0, 1'b1, AmoLoad);
+    drain();
+    if (!csr_cfg.ecc_arm) begin
+      fail("an injection for another slice was used");
+    end
+    @(negedge clk);
+    csr_cfg.ecc_arm = 1'b0;
+  endtask
+
+  // random traffic with injections armed between phases
+  task automatic test_ecc_random();
+    int pool[4];
+    ready_percent = 70;
+    room_percent  = 80;
+    gap_percent   = 10;
+    for (int phase = 0; phase < 30; phase++) begin
+      for (int i = 0; i < 4; i++) begin
+        pool[i] = $urandom_range(Words - 1);
+      end
+      arm_injection(pool[$urandom_range(3)], phase % 3 == 2 ? 2 : 1);
+      for (int i = 0; i < 150; i++) begin
+        int word;
+        bit size64;
+        bit half;
+        while (send_queue.size() >= 2) begin
+          @(posedge clk);
+        end
+        word   = pool[$urandom_range(3)];
+        size64 = $urandom_range(1);
+        half   = $urandom_range(1);
+        if ($urandom_range(9) < 2) begin
+          send_wait(word, half, size64, current_of(word, half, size64));
+        end else begin
+          send_amo(word, half, size64, cmg_amo_op_e'($urandom_range(AmoCas)),
+                   cmg_wake_e'($urandom_range(2)), pick_operand(
+                   size64, current_of(word, half, size64)), current_of(word, half, size64));
+        end
+      end
+      drain();
+      if (csr_cfg.ecc_arm) begin
+        @(negedge clk);
+        csr_cfg.ecc_arm = 1'b0;
+        inject_armed = 1'b0;
+      end
+    end
+  endtask
+
+  // WAIT compares on both sizes and halves, and the wake operations they meet
+  task automatic test_wait();
+    int word;
+    for (int i = 0; i < 40; i++) begin
+      bit          size64;
+      bit          half;
+      logic [63:0] value;
+      word   = $urandom_range(Words - 1);
+      size64 = $urandom_range(1);
+      half   = $urandom_range(1);
+      value  = {$urandom, $urandom};
+      send_amo(word, 1'b0, 1'b1, AmoSwap, WakeNone, value);
+      send_wait(word, half, size64, current_of(word, half, size64));
+      send_wait(word, half, size64, current_of(word, half, size64) ^ 64'h100);
+      send_wait(word, !half, 1'b0, half ? value : value >> 32);
+      send_amo(word, half, 1'b0, AmoAdd, WakeOne, 64'd0);
+      send_amo(word, half, 1'b0, AmoAdd, WakeAll, 64'd1);
+      send_amo(word, !half, 1'b0, AmoSwap, WakeOne, $urandom_range(1) ? value : '0);
+      send_amo(word, 1'b0, 1'b1, AmoCas, WakeAll, 64'd5, $urandom_range(1) ? value : '0);
+      send_wait(word, half, size64, 64'd5);
+      send_other(MsgWakeReturn, $urandom_range(15), word, half, size64);
+      if (i % 8 == 0) begin
+        drain();
+      end
+    end
+    drain();
+    if (model_records == 0 || model_mismatches == 0 || model_wakes == 0) begin
+      fail("WAIT test missed records, mismatches or wakes");
+    end
+  endtask
+
+  // a PURGE leaves only after the answers ahead of it
+  task automatic test_purge();
+    ready_percent = 0;
+    for (int i = 0; i < 3; i++) begin
+      send_amo($urandom_range(Words - 1), 1'b0, 1'b1, AmoAdd, WakeAll, 64'd1, '0, 7);
+    end
+    send_other(MsgPurge, 7);
+    send_amo($urandom_range(Words - 1), 1'b0, 1'b1, AmoLoad, WakeNone, '0, '0, 3);
+    repeat (30) @(posedge clk);
+    if (seen_purges != 0) begin
+      fail("purge done while earlier answers were stalled");
+    end
+    ready_percent = 100;
+    drain();
+    if (seen_purges != 1) begin
+      fail("no purge done");
+    end
+    ready_percent = 40;
+    room_percent  = 70;
+    for (int i = 0; i < 300; i++) begin
+      if (i % 10 == 0) begin
+        send_other(MsgPurge, $urandom_range(15));
+      end
+      send_amo($urandom_range(7), $urandom_range(1), $urandom_range(1),
+               cmg_amo_op_e'($urandom_range(AmoCas)), cmg_wake_e'($urandom_range(2)),
+               64'($urandom_range(3)), '0);
+    end
+    drain();
+  endtask
+
+  // requests wait for the sweep, and every word then reads zero without error
+  task automatic test_sweep();
+    for (int word = 0; word < Words; word++) begin
+      send_amo(word, 1'b0, 1'b1, AmoLoad);
+    end
+    wait_init();
+    drain();
+    for (int word = 0; word < Words; word += 2) begin
+      send_wait(word, word % 4 == 2, 1'b0, '0);
+    end
+    drain();
+    if (model_mismatches != 0 || model_corrected != 0 || model_fatal != 0) begin
+      fail("memory not zero after the sweep");
+    end
+  endtask
+
+  // reset in mid-traffic, then a request in the first cycle after it
+  task automatic test_reset();
+    for (int round = 0; round < 4; round++) begin
+      ready_percent = 50;
+      room_percent  = 80;
+      fork
+        random_ops(400, 8, 1'b1);
+      join_none
+      repeat ($urandom_range(50, 300)) @(posedge clk);
+      disable fork;
+      @(negedge clk);
+      rst_n = 1'b0;
+      send_queue.delete();
+      req_valid = 1'b0;
+      repeat (3) @(posedge clk);
+      model_clear();
+      csr_cfg.ecc_arm = 1'b0;
+      seen_amo = 0;
+      seen_wait = 0;
+      seen_ecc_used = 0;
+      model_amo = 0;
+      model_wait = 0;
+      model_ecc_used = 0;
+      @(negedge clk);
+      rst_n = 1'b1;
+      send_amo(5, 1'b0, 1'b1, AmoAdd, WakeOne, 64'd9);
+      send_amo(5, 1'b0, 1'b1, AmoLoad);
+      wait_init();
+      drain();
+      if (model_value[5] != 64'd9) begin
+        fail("model state after reset");
+      end
+    end
+  endtask
+
+  // main
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "amo_ops";
+    end
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    watchdog_limit = 400000;
+    gap_percent = 0;
+    ready_percent = 100;
+    room_percent = 100;
+    req_valid = 1'b0;
+    req_flit = '0;
+    req_taken = 1'b0;
+    rsp_ready = 1'b1;
+    wait_room = 1'b1;
+    csr_cfg = '0;
+    clear_arm = 1'b0;
+    cycle = 0;
+    model_clear();
+    $display("- test %s seed %0d", test_name, seed);
+
+    reset_dut();
+    if (test_name == "amo_sweep") begin
+      test_sweep();
+    end else begin
+      wait_init();
+    end
+
+    case (test_name)
+      "amo_ops": test_ops();
+      "amo_few_words": test_few_words();
+      "amo_many_words": test_many_words();
+      "amo_throughput": test_throughput();
+      "amo_ecc_single": test_ecc_single();
+      "amo_ecc_double": test_ecc_double();
+      "amo_ecc_random": test_ecc_random();
+      "amo_wait": test_wait();
+      "amo_purge": test_purge();
+      "amo_sweep": begin
+      end
+      "amo_reset": test_reset();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    final_checks();
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

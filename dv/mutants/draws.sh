@@ -12,3 +12,4 @@ $draw 106 noc_ni noc_small_random_1 1 1 rtl/cmg_noc_ni.sv
 $draw 107 qlock_home qlock_random 2 1 rtl/cmg_qlock_home.sv rtl/cmg_ram_1r1w.sv rtl/cmg_slice.sv rtl/cmg_slice_fifo.sv rtl/cmg_slice_merge.sv rtl/cmg_slice_local.sv
 $draw 108 csr csr_small_registers 1 1 rtl/cmg_csr.sv rtl/cmg_recovery_log.sv
 # M17 was pointed at csr_small_errlog before any run, because its line is in the error log
+$draw 109 amo_unit amo_ecc_random 1 2 rtl/cmg_amo_unit.sv rtl/cmg_amo_alu.sv rtl/cmg_secded_enc.sv rtl/cmg_secded_dec.sv

@@ -14,7 +14,7 @@ run_one() {
   local dir=$work/$id log=$work/$id.log
   rm -rf "$dir"
   mkdir -p "$dir"
-  (cd "$root" && tar --exclude=./build --exclude=./.git -cf - .) | tar -xf - -C "$dir"
+  (cd "$root" && tar --exclude='./build*' --exclude=./.git -cf - .) | tar -xf - -C "$dir"
 
   # the row names the line by number and text; after edits above it, the nearest line
   # within 40 of the number with the same text is taken, else the line is gone

@@ -21,6 +21,9 @@ rtl/cmg_secded_enc.sv
 rtl/cmg_secded_dec.sv
 rtl/cmg_amo_alu.sv
 rtl/cmg_amo_unit.sv
+rtl/cmg_waiter_first.sv
+rtl/cmg_waiter_answer.sv
+rtl/cmg_waiter.sv
 rtl/cmg_slice_local.sv
 rtl/cmg_slice_merge.sv
 rtl/cmg_qlock_home.sv

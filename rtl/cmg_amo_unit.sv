@@ -98,64 +98,93 @@ module cmg_amo_unit #(
   // zeroing sweep
   logic              sweep_active_q;
   logic [SweepW-1:0] sweep_row_q;
+  logic              init_done_q;
 
+  // init_done_o has a flop of its own that resets to zero, because the
+  // set-type flop of sweep_active_q missed port hold by 1.5 ps at the fast corner.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sweep_active_q <= 1'b1;
       sweep_row_q <= '0;
+      init_done_q <= 1'b0;
     end else if (sweep_active_q) begin
       sweep_row_q <= sweep_row_q + 1'b1;
       if (sweep_row_q == SweepW'(SweepRows - 1)) begin
         sweep_active_q <= 1'b0;
+        init_done_q <= 1'b1;
       end
     end
   end
 
-  assign init_done_o = !sweep_active_q;
+  assign init_done_o = init_done_q;
 
   // accept stage
   logic                         accept;
   logic                         room_q;
-  logic                         same_word_ahead;
-  op_t                          s0_op;
-  logic                         s0_memory;
-  logic         [SyncWordW-1:0] s0_word;
-  cmg_amo_req_t                 s0_payload;
+  op_t                          req_op;
+  cmg_amo_req_t                 req_payload;
 
-  assign s0_payload = cmg_amo_req_t'(req_i.payload);
+  assign req_payload = cmg_amo_req_t'(req_i.payload);
 
   always_comb begin
     unique case (req_i.hdr.mtype)
-      MsgWait:       s0_op.kind = KindWait;
-      MsgWakeReturn: s0_op.kind = KindWakeReturn;
-      MsgPurge:      s0_op.kind = KindPurge;
-      default:       s0_op.kind = KindAmo;
+      MsgWait:       req_op.kind = KindWait;
+      MsgWakeReturn: req_op.kind = KindWakeReturn;
+      MsgPurge:      req_op.kind = KindPurge;
+      default:       req_op.kind = KindAmo;
     endcase
-    s0_op.src = req_i.hdr.src;
-    s0_op.tag = req_i.hdr.tag;
-    s0_op.sync_addr = s0_payload.sync_addr;
-    s0_op.op = req_i.hdr.mtype == MsgAmo ? s0_payload.op : AmoLoad;
-    s0_op.size64 = s0_payload.size64;
-    s0_op.wake = s0_payload.wake;
-    s0_op.operand = s0_payload.operand;
-    s0_op.compare = s0_payload.compare;
+    req_op.src = req_i.hdr.src;
+    req_op.tag = req_i.hdr.tag;
+    req_op.sync_addr = req_payload.sync_addr;
+    req_op.op = req_i.hdr.mtype == MsgAmo ? req_payload.op : AmoLoad;
+    req_op.size64 = req_payload.size64;
+    req_op.wake = req_payload.wake;
+    req_op.operand = req_payload.operand;
+    req_op.compare = req_payload.compare;
   end
 
-  assign s0_memory = is_memory_op(s0_op.kind);
-  assign s0_word   = s0_op.sync_addr[SliceSyncAddrW-1:WordLsb];
-
   // Two operations on one word are kept at least two cycles apart, so the
-  // bypass always comes from a register and never from the ALU output.
+  // bypass always comes from a register and never from the ALU output. A
+  // request that meets its word in the check stage is taken into the hold
+  // register and issued one cycle later, which keeps req_i out of
+  // req_ready_o.
   logic                 s1_valid_q;
   op_t                  s1_q;
   logic                 s1_memory;
   logic [SyncWordW-1:0] s1_word;
+  logic                 hold_valid_q;
+  op_t                  hold_q;
+  logic                 same_word_ahead;
+  logic                 issue;
+  op_t                  s0_op;
+  logic                 s0_memory;
+  logic [SyncWordW-1:0] s0_word;
 
   assign s1_memory = s1_valid_q && is_memory_op(s1_q.kind);
   assign s1_word = s1_q.sync_addr[SliceSyncAddrW-1:WordLsb];
-  assign same_word_ahead = s0_memory && s1_memory && s1_word == s0_word;
-  assign req_ready_o = !sweep_active_q && room_q && wait_room_i && !same_word_ahead;
+  assign req_ready_o = !sweep_active_q && room_q && wait_room_i && !hold_valid_q;
   assign accept = req_valid_i && req_ready_o;
+  assign same_word_ahead = accept && is_memory_op(req_op.kind) && s1_memory &&
+      req_op.sync_addr[SliceSyncAddrW-1:WordLsb] == s1_word;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+    end else begin
+      hold_valid_q <= same_word_ahead;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (same_word_ahead) begin
+      hold_q <= req_op;
+    end
+  end
+
+  assign issue = hold_valid_q || (accept && !same_word_ahead);
+  assign s0_op = hold_valid_q ? hold_q : req_op;
+  assign s0_memory = is_memory_op(s0_op.kind);
+  assign s0_word = s0_op.sync_addr[SliceSyncAddrW-1:WordLsb];
 
   // sync memory, data and check bits in separate macros
   logic                 data_we;
@@ -174,7 +203,7 @@ module cmg_amo_unit #(
   ) u_data (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .re_i          (accept && s0_memory),
+      .re_i          (issue && s0_memory),
       .raddr_i       (s0_word),
       .rdata_o       (data_rdata),
       .we_i          (data_we),
@@ -190,7 +219,7 @@ module cmg_amo_unit #(
   ) u_check (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .re_i          (accept && s0_memory),
+      .re_i          (issue && s0_memory),
       .raddr_i       (s0_word[SyncWordW-1:CheckLaneW]),
       .rdata_o       (check_rdata),
       .we_i          (check_we),
@@ -243,13 +272,13 @@ module cmg_amo_unit #(
       s1_valid_q  <= 1'b0;
       s1_select_q <= '0;
     end else begin
-      s1_valid_q  <= accept;
-      s1_select_q <= accept ? s0_select : '0;
+      s1_valid_q  <= issue;
+      s1_select_q <= issue ? s0_select : '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (accept) begin
+    if (issue) begin
       s1_q <= s0_op;
       s1_lane_q <= s0_word[CheckLaneW-1:0];
     end
@@ -647,21 +676,34 @@ module cmg_amo_unit #(
 `ifndef SYNTHESIS
   logic [SlackW-1:0] to_waiter;
 
-  assign to_waiter = SlackW'(s1_valid_q) + SlackW'(s2_valid_q) + SlackW'(wait_op_valid_q);
+  assign to_waiter = SlackW'(hold_valid_q) + SlackW'(s1_valid_q) + SlackW'(s2_valid_q) +
+      SlackW'(wait_op_valid_q);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> req_i.hdr.mtype == MsgAmo ||
       req_i.hdr.mtype == MsgWait || req_i.hdr.mtype == MsgWakeReturn ||
       req_i.hdr.mtype == MsgPurge)
   else $error("AMO unit received a foreign request");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept && s0_memory |-> cmg_sync_slice(
-      s0_op.sync_addr
-  ) == slice_id_i && s0_op.op <= AmoCas && s0_op.wake != 2'd3 &&
-      (s0_op.size64 ? s0_op.sync_addr[2:0] == '0 : s0_op.sync_addr[1:0] == '0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept && is_memory_op(req_op.kind) |->
+      cmg_sync_slice(req_op.sync_addr) == slice_id_i && req_op.op <= AmoCas &&
+      req_op.wake != 2'd3 &&
+      (req_op.size64 ? req_op.sync_addr[2:0] == '0 : req_op.sync_addr[1:0] == '0))
   else $error("malformed sync memory request");
 
+  // the hold register issues behind a bubble, and nothing else issues with it
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_valid_q |-> !accept &&
+      !(s1_memory && s1_word == s0_word))
+  else $error("held request issued beside another or next to its word");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue && s0_memory && s1_memory |->
+      s1_word != s0_word)
+  else $error("operations on one word issued in adjacent cycles");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) init_done_q == !sweep_active_q)
+  else $error("init_done_o disagrees with the sweep");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_active_q |-> !accept &&
-      !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q)
+      !hold_valid_q && !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q)
   else $error("sync memory access during the zeroing sweep");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> room_q && wait_room_i)

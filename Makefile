@@ -7,7 +7,10 @@ SLANG ?= slang
 YOSYS ?= yosys
 
 # the testbenches' timing coroutines make C++ files of over 10 MB, which gcc takes
-# over half an hour to build at the default -Os and about two minutes at -O0
+# over half an hour to build at the default -Os and about two minutes at -O0.
+# --output-split does not help at -O1, because Verilator inlines every tb_top test
+# task into one coroutine, which stays one 12 MB function. -fno-inline-funcs is
+# refused (IMPURE), since the tasks read module variables.
 SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
             --x-assign unique --x-initial unique -O2 --build-jobs 2 \
             -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
@@ -77,6 +80,13 @@ formal:
 # planted one-line faults of the enabled units, each on a copy of the RTL
 mutants:
 	bash dv/mutants/run.sh
+
+# outside CI: stock synthesis of a whole build, each module once, timed by OpenSTA at the slow corner
+SYNTH_TOP ?= cmg_large
+
+.PHONY: synth
+synth:
+	bash syn/synth.sh $(SYNTH_TOP) $(BUILD)/synth
 
 clean:
 	rm -rf $(BUILD)

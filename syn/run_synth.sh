@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # syn/run_synth.sh <top module> [noabc|abc]
 # Runs the stock flow to the first floorplan step and writes the timing
-# report to build/syn/<top module>/<variant>/timing.rpt.
+# report to $SYN_WORK/<top module>/<variant>/timing.rpt, SYN_WORK being
+# build/syn unless set.
 set -euo pipefail
 
 block=${1:?usage: syn/run_synth.sh <top module> [noabc|abc]}
@@ -18,7 +19,7 @@ esac
 # yosys abc hangs on a long TMPDIR
 export TMPDIR=/tmp
 
-work=$root/build/syn/$block
+work=${SYN_WORK:-$root/build/syn}/$block
 export RESULTS=$work/results/asap7/$block/$variant
 report=$work/$variant
 mkdir -p "$report"
@@ -31,9 +32,10 @@ flow=(make -C "$FLOW_HOME" --no-print-directory
   SYNTH_ARGS="$synth_args"
   NUM_CORES=2)
 
-# synthesis and floorplan
+# synthesis and floorplan; the do- target keeps an RTL edit during the run from
+# starting synthesis again
 "${flow[@]}" synth
-"${flow[@]}" "$RESULTS/2_1_floorplan.odb"
+"${flow[@]}" do-2_1_floorplan
 
 # timing at both corners
 export WC_LIBS=$("${flow[@]}" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')

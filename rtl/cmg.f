@@ -24,6 +24,7 @@ rtl/cmg_amo_unit.sv
 rtl/cmg_waiter_first.sv
 rtl/cmg_waiter_answer.sv
 rtl/cmg_waiter.sv
+rtl/cmg_barrier.sv
 rtl/cmg_slice_local.sv
 rtl/cmg_slice_merge.sv
 rtl/cmg_qlock_home.sv

@@ -1,0 +1,5 @@
+rtl/cmg_pkg.sv
+rtl/cmg_fifo.sv
+rtl/cmg_range_groups.sv
+rtl/cmg_range_home.sv
+dv/range/tb_range.sv

@@ -15,3 +15,4 @@ $draw 108 csr csr_small_registers 1 1 rtl/cmg_csr.sv rtl/cmg_recovery_log.sv
 $draw 109 amo_unit amo_ecc_random 1 2 rtl/cmg_amo_unit.sv rtl/cmg_amo_alu.sv rtl/cmg_secded_enc.sv rtl/cmg_secded_dec.sv
 $draw 110 waiter waiter_random 1 2 rtl/cmg_waiter.sv rtl/cmg_waiter_first.sv rtl/cmg_waiter_answer.sv
 $draw 111 barrier barrier_random 0 2 rtl/cmg_barrier.sv
+$draw 112 range_home range_random 2 2 rtl/cmg_range_home.sv rtl/cmg_range_groups.sv

@@ -11,8 +11,10 @@ YOSYS ?= yosys
 # --output-split does not help at -O1, because Verilator inlines every tb_top test
 # task into one coroutine, which stays one 12 MB function. -fno-inline-funcs is
 # refused (IMPURE), since the tasks read module variables.
+# Loops over the 64 range entries of a domain are kept as loops, because unrolled
+# they make a 57 MB C++ file per slice that gcc needs over 10 minutes for.
 SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-            --x-assign unique --x-initial unique -O2 --build-jobs 2 \
+            --x-assign unique --x-initial unique -O2 --build-jobs 2 --unroll-count 8 \
             -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 BUILD_LISTS = $(sort $(wildcard dv/*/builds.lst))

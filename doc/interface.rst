@@ -15,17 +15,6 @@ This document gives everything that is visible at the ports and registers.
 The internal structure is described in the Camiguin-SYNC microarchitecture
 manual.
 
-Release status
-==============
-
-The queue locks, the command page, the clock-gate handshake, the tile reset
-sequence and the APB registers are built. The home units for far atomics,
-wait-on-address, range locks and barriers are not built in this release.
-Their operations are specified below as the product defines them, and in this
-release their requests complete with status UNSUPPORTED. Lease timers are not
-built either, so LEASE_LIMIT has no effect and the lease interrupt never
-rises.
-
 Builds and placement
 ====================
 
@@ -215,8 +204,8 @@ is set by its event and cleared by writing 1. The doorbell bit is set by an
 APB write to DOORBELL naming this tile. The error bit is set in every cycle
 in which the error log holds at least one record and this tile is the one
 named in ERR_TARGET, so a clear takes effect only once the log is empty. The
-lease bit is set when a lease of this tile expires, and it never rises in
-this release. When an event and a clearing write meet in one cycle, the
+lease bit is set when a lease held by this tile expires, as described under
+LEASE_LIMIT. When an event and a clearing write meet in one cycle, the
 event wins. irq_o is the OR of IRQ_STATUS & IRQ_ENABLE.
 
 Status codes
@@ -235,7 +224,7 @@ code  name         meaning
 7     DUP_LOCK     LOCK_ACQ of a lock that the tile already holds or waits for
 8     NOT_HELD     LOCK_REL or RANGE_END on a window that holds nothing
 9     MISUSE       a malformed or inconsistent command
-10    UNSUPPORTED  the home unit for this operation is not built in this release
+10    UNSUPPORTED  reserved for a build without the home unit, never returned here
 ====  ===========  ===============================================================
 
 Codes 11 to 15 are never returned. A NACK from a full lock-table set is not
@@ -286,19 +275,13 @@ launch        request sent                window ends when         codes
 ============  ==========================  =======================  ==================================
 LOCK_ACQ      ACQ to the lock's home      the grant arrives        OK, DUP_LOCK, NO_NEXT, MISUSE
 LOCK_REL      GRANT to successor or REL   at once                  OK, NOT_HELD
-AMO           AMO to the word's home      the answer arrives       OK, ECC, MISUSE, UNSUPPORTED
-WAIT_ADDR     WAIT to the word's home     woken or answered        OK, MISMATCH, FULL, ECC, MISUSE,
-                                                                   UNSUPPORTED
+AMO           AMO to the word's home      the answer arrives       OK, ECC, MISUSE
+WAIT_ADDR     WAIT to the word's home     woken or answered        OK, MISMATCH, FULL, ECC, MISUSE
 RANGE_ADD     RANGE_ITEM to the domain    at once (COLLECTING)     MISUSE
-RANGE_BEGIN   RANGE_BEGIN with the count  granted or refused       OK, FULL, MISUSE, UNSUPPORTED
+RANGE_BEGIN   RANGE_BEGIN with the count  granted or refused       OK, FULL, MISUSE
 RANGE_END     RANGE_END                   at once                  OK, NOT_HELD
-BARRIER       BARRIER arrival             the barrier releases     OK, MISUSE, UNSUPPORTED
+BARRIER       BARRIER arrival             the barrier releases     OK, MISUSE
 ============  ==========================  =======================  ==================================
-
-In this release AMO, WAIT_ADDR, RANGE_BEGIN and BARRIER that pass the tile's
-checks complete with UNSUPPORTED, and RANGE_ITEM and RANGE_END requests are
-dropped at the slice. Because no range group can be granted, RANGE_END always
-ends with NOT_HELD.
 
 Queue locks
 -----------
@@ -431,8 +414,9 @@ size - 1 exceeds 2^40 - 1, when the domain is at or beyond 4 * num_slices,
 when its domain differs from the group's first item, or when it would be the
 ninth item. A MISUSE on the first item sends nothing and ends the window.
 A MISUSE on a later item makes the tile send RANGE_BEGIN with count 0 so the
-home frees the items already sent. The window stays PENDING until the home
-answers that BEGIN and then ends with MISUSE, whatever the answer. A
+home frees the items already sent. The home answers a count of 0 with FULL,
+even when it holds no item of the window. The window stays PENDING until that
+answer arrives and then ends with MISUSE. A
 RANGE_BEGIN on a window with no items ends with MISUSE and sends nothing.
 
 Each item is sent to the domain's home as soon as it is added. The home
@@ -456,7 +440,8 @@ conflict. A group is compatible when none of its items conflicts.
 A group fits when the held entries of the domain have room for all of its
 items (held count plus group size at most 32) and the domain is not
 capacity-blocked. A domain becomes capacity-blocked when a compatible group
-is refused because it does not fit, and the block is re-evaluated by every
+is refused because it does not fit, whether that group then waits or is
+answered FULL, and the block is re-evaluated by every
 wake pass as described below. Decisions are:
 
 =====================  ====  =========================================================
@@ -698,7 +683,9 @@ waiter or barrier exists. The lock tables are then cleared by a 128-cycle
 sweep, and the sync memories are zeroed. An access presented in the first
 cycle after rst_ni rises waits for READY and then completes normally, and a
 request it launches waits at the home until the clearing ends. INIT_STATUS
-shows when each clearing has ended.
+shows when each clearing has ended. The AXI ports keep every READY low for
+two cycles more, while the tile reset synchronizers take up the level of
+tile_rst_ni.
 
 tile_rst_ni alone
 -----------------
@@ -733,14 +720,38 @@ The tile then runs its recovery sequence:
    group is released and starts a wake pass), waiter entries and barrier
    arrivals, then answers PURGE_DONE.
 
-The AXI port accepts again once every PURGE_DONE has arrived and the
-synchronized tile_rst_ni is high. Until then READY stays low, so an access
-in the first cycle after the reset ends is held off and then completes
-normally. Operations launched before the reset may or may not have reached
-their home. An AMO that reached it is executed, and its answer is dropped.
+The AXI port accepts again once every PURGE_DONE has arrived, the
+synchronized tile_rst_ni is high and every WAKE_RETURN that the tile owes
+has been queued for sending. Until then READY stays low, so an access in the
+first cycle after the reset ends is held off and then completes normally.
+Operations launched before the reset may or may not have reached their
+home. An AMO that reached it is executed, and its answer is dropped.
 
-If tile_rst_ni is low when rst_ni ends, the tile behaves as if its reset had
-begun in the first cycle after rst_ni ends. rst_ni overrides tile_rst_ni.
+While the recovery sequence runs, the tile drops every answer to a window,
+whatever generation its tag carries. Every such answer belongs to an
+operation launched before the reset, because the port is closed and every
+window is IDLE. Each of those answers comes from the slice that took the
+operation's request, and that request left the tile ahead of the PURGE to
+the same slice (same class, source and destination). The slice answers
+PURGE_DONE only after every answer it has sent to the tile before acting on
+the PURGE, and once the PURGE has removed the tile's entries no later answer
+to those operations can arise. Responses from one slice to one tile arrive
+in order, so every answer to an operation from before the reset reaches the
+tile before the last PURGE_DONE. No answer can therefore arrive after the
+port opens again, however many tile resets it has seen, and the 4-bit
+generation in the tag is a second check rather than the only one. A
+wake-one among the dropped answers goes back to its home as WAKE_RETURN, as
+described under wait on address, and a wake-all is dropped.
+
+A tile reset that begins while the recovery sequence of an earlier one runs
+clears the front end again and extends that sequence without repeating it.
+The closed port has let in nothing since the earlier reset that needs
+releasing or purging, so every slice still gets one PURGE.
+
+If tile_rst_ni is low when rst_ni ends, the AXI port of the tile stays closed
+from the first cycle after rst_ni ends until three cycles after
+tile_rst_ni rises. No recovery sequence runs, because rst_ni has left nothing
+to release or purge. rst_ni overrides tile_rst_ni.
 
 APB registers
 =============
@@ -780,20 +791,37 @@ offset   name            access  reset        contents
 
 BUILD reads 0x00024410 in the small build and 0x00088840 in the large build.
 INIT_STATUS bit 0 rises once every slice has finished its lock-table sweep.
-Bit 1 rises once every sync memory is zeroed, and it reads 1 in this release,
-which has no AMO unit. A DOORBELL write naming a tile at or beyond the tile
+Bit 1 rises once every sync memory is zeroed. A DOORBELL write naming a tile at or beyond the tile
 count has no effect, and so does an ERR_TARGET at or beyond it, which leaves
 every error bit low.
 
 ECC injection is armed by writing ECC_CTRL with bit 31 set. The next write of
 the sync word at ECC_ADDR stores the data XOR the two data masks and the
-check bits XOR ECC_CTRL[7:0], and then bit 31 clears. One flipped bit gives a
-correctable error, two give an uncorrectable one. In this release nothing
-writes the sync memory, so the arm bit stays set until software clears it.
+check bits XOR ECC_CTRL[7:0], and bit 31 reads 0 from the cycle after that
+write. One flipped bit gives a correctable error, two give an uncorrectable
+one. A write of ECC_CTRL with PSTRB[3] set in the cycle in which an injection
+is used keeps the value it writes to bit 31, so software can arm the next
+injection at once. A write without PSTRB[3] leaves the bit to be cleared.
+
+Every queue lock and every range group that a window holds has a lease. While
+LEASE_LIMIT holds a value L above 0, a lease expires at least L and at most
+L + L/16 + 24 cycles after the first cycle in which the window reads
+HOLDING. The expiry sets IRQ_STATUS.lease of the holding tile and logs one
+LeaseExpired record with the holder as tile and the home slice as slice. The
+record's addr is the lock address, or for a range group the window in bits
+[11:8] and the global domain in bits [4:0]. Nothing else changes. The holder
+keeps the lock or group, and its waiters keep waiting, because the holder's
+core may still be writing the data the hold protects. A lease ends with its
+hold and expires at most once. Each tile counts leases in steps of
+L/16 + 1 cycles (L shifted right by 4, plus 1), so L ranges from 1 to
+2^32 - 1 cycles with that resolution. A write that changes LEASE_LIMIT
+restarts every running lease from the write, and LEASE_LIMIT 0 stops them
+all.
 
 The error log holds up to 16 records in arrival order. A record that arrives
 while the log is full is dropped and counted in ERRLOG_STATUS[15:8], which
-saturates at 255. Reading DATA0 and DATA1 of an empty log returns zero, and
+saturates at 255. A record that a slice drops because its own error queue is
+full is counted there as well. Reading DATA0 and DATA1 of an empty log returns zero, and
 a pop of an empty log has no effect. A record is 53 bits:
 
 =======  ======  ===================================================
@@ -824,7 +852,14 @@ offset  name            counts
 ======  ==============  ======================================================
 
 WAIT_SUM is one 64-bit counter that saturates as a whole, and WAIT_MAX
-is the largest single wait. Three kinds of wait are counted at the slice
+is the largest single wait. A read of WAIT_SUM_LO also stores the high half
+of the same sum, and WAIT_SUM_HI of that slice returns the stored half until
+the next read of WAIT_SUM_LO. Software reads WAIT_SUM_LO and then
+WAIT_SUM_HI, and gets a sum that is never torn by traffic between the two
+reads. The stored half reads zero after rst_ni and after COUNTER_CLEAR of
+its slice. An event or wait that a slice reports as a COUNTER_CLEAR takes
+effect falls either before the clear, and is cleared, or after it, and is
+counted. Three kinds of wait are counted at the slice
 that owns the object:
 
 * A queue-lock wait is measured by the waiter, from its ACQ leaving the tile

@@ -200,6 +200,15 @@
 #define CMG_ERR_CODE_SHIFT           49u
 #define CMG_ERR_CODE_MASK            0xFull
 
+/* LeaseExpired record of a range group, in CMG_ERR_ADDR */
+#define CMG_LEASE_RANGE_DOMAIN_SHIFT 0u
+#define CMG_LEASE_RANGE_DOMAIN_MASK  0x1Full
+#define CMG_LEASE_RANGE_WINDOW_SHIFT 8u
+#define CMG_LEASE_RANGE_WINDOW_MASK  0xFull
+
+/* leases count in steps of (LEASE_LIMIT >> CMG_LEASE_STEP_SHIFT) + 1 cycles */
+#define CMG_LEASE_STEP_SHIFT         4u
+
 /* error codes */
 #define CMG_ERR_NONE                 0u
 #define CMG_ERR_POISON_EVICTED       1u

@@ -43,58 +43,72 @@ module cmg_agent_core
     input  fwd_flit_t fwd_i,
     input  logic      rsp_in_valid_i,
     output logic      rsp_in_ready_o,
-    input  rsp_flit_t rsp_in_i
+    input  rsp_flit_t rsp_in_i,
+
+    // lease records to the error log
+    output logic         err_valid_o,
+    input  logic         err_ready_i,
+    output cmg_err_rec_t err_o
 );
 
-  logic      [LockAddrW-1:0] acq_addr;
-  logic      [  WindowW-1:0] acq_window;
-  logic                      acq_fire;
-  logic                      acq_dup;
-  logic                      acq_has_free;
-  logic                      acq_can_alloc;
-  logic      [    NextW-1:0] acq_index;
-  logic      [    NextW-1:0] rel_index;
-  logic                      rel_clear;
-  logic                      rel_fire;
-  logic                      rel_handoff;
+  logic      [ LockAddrW-1:0]                acq_addr;
+  logic      [   WindowW-1:0]                acq_window;
+  logic                                      acq_fire;
+  logic                                      acq_dup;
+  logic                                      acq_has_free;
+  logic                                      acq_can_alloc;
+  logic      [     NextW-1:0]                acq_index;
+  logic      [     NextW-1:0]                rel_index;
+  logic                                      rel_clear;
+  logic                                      rel_fire;
+  logic                                      rel_handoff;
 
-  logic                      req_space;
-  logic                      rsp_space;
-  logic                      window_req_valid;
-  req_flit_t                 window_req;
-  logic                      lock_req_valid;
-  req_flit_t                 lock_req;
-  logic                      lock_rsp_valid;
-  rsp_flit_t                 lock_rsp;
+  logic                                      req_space;
+  logic                                      rsp_space;
+  logic                                      window_req_valid;
+  req_flit_t                                 window_req;
+  logic                                      lock_req_valid;
+  req_flit_t                                 lock_req;
+  logic                                      lock_rsp_valid;
+  rsp_flit_t                                 lock_rsp;
 
-  logic                      defer_req_valid;
-  req_flit_t                 defer_req;
-  logic                      defer_req_taken;
-  logic                      stat_valid;
-  req_flit_t                 stat;
-  logic                      stat_taken;
-  logic                      defer_rsp_valid;
-  rsp_flit_t                 defer_rsp;
-  logic                      defer_rsp_taken;
-  logic                      purge_valid;
-  req_flit_t                 purge;
-  logic                      purge_taken;
-  logic                      purge_done;
+  logic                                      defer_req_valid;
+  req_flit_t                                 defer_req;
+  logic                                      defer_req_taken;
+  logic                                      stat_valid;
+  req_flit_t                                 stat;
+  logic                                      stat_taken;
+  logic                                      defer_rsp_valid;
+  rsp_flit_t                                 defer_rsp;
+  logic                                      defer_rsp_taken;
+  logic                                      purge_valid;
+  req_flit_t                                 purge;
+  logic                                      purge_taken;
+  logic                                      purge_done;
 
-  logic                      acq_sent;
-  logic      [    NextW-1:0] acq_sent_index;
+  logic                                      acq_sent;
+  logic      [     NextW-1:0]                acq_sent_index;
 
-  logic                      next_fwd_valid;
-  fwd_flit_t                 next_fwd;
-  logic                      next_rsp_valid;
-  logic                      window_rsp_valid;
-  rsp_flit_t                 rsp;
+  logic                                      next_fwd_valid;
+  fwd_flit_t                                 next_fwd;
+  logic                                      next_rsp_valid;
+  logic                                      window_rsp_valid;
+  rsp_flit_t                                 rsp;
 
-  logic                      grant_valid;
-  logic      [  WindowW-1:0] grant_window;
-  logic                      grant_poison;
-  logic                      release_all;
-  logic                      next_busy;
+  logic                                      grant_valid;
+  logic      [   WindowW-1:0]                grant_window;
+  logic                                      grant_poison;
+  logic                                      release_all;
+  logic                                      next_busy;
+
+  logic                                      stale_wake;
+  logic                                      wake_busy;
+  logic                                      lease_irq;
+  logic      [   NumNext-1:0]                lock_held;
+  logic      [   NumNext-1:0][LockAddrW-4:0] lock_word;
+  logic      [   NumNext-1:0]                lock_report;
+  logic      [NumWindows-1:0]                range_held;
+  logic      [NumWindows-1:0][  DomainW-1:0] range_domain;
 
   cmg_agent_window #(
       .Cfg       (Cfg),
@@ -108,6 +122,7 @@ module cmg_agent_core
       .tile_id_i         (tile_id_i),
       .doorbell_i        (doorbell_i),
       .err_irq_i         (err_irq_i),
+      .lease_irq_i       (lease_irq),
       .reg_wr_valid_i    (reg_wr_valid_i),
       .reg_wr_ready_o    (reg_wr_ready_o),
       .reg_wr_i          (reg_wr_i),
@@ -140,7 +155,10 @@ module cmg_agent_core
       .grant_window_i    (grant_window),
       .grant_poison_i    (grant_poison),
       .rsp_valid_i       (window_rsp_valid),
-      .rsp_i             (rsp)
+      .rsp_i             (rsp),
+      .stale_wake_o      (stale_wake),
+      .range_held_o      (range_held),
+      .range_domain_o    (range_domain)
   );
 
   cmg_agent_next #(
@@ -187,16 +205,22 @@ module cmg_agent_core
       .grant_window_o    (grant_window),
       .grant_poison_o    (grant_poison),
       .release_all_i     (release_all),
-      .busy_o            (next_busy)
+      .busy_o            (next_busy),
+      .held_o            (lock_held),
+      .word_o            (lock_word),
+      .report_i          (lock_report)
   );
 
+
   cmg_agent_msg #(
+      .Cfg       (Cfg),
       .req_flit_t(req_flit_t),
       .fwd_flit_t(fwd_flit_t),
       .rsp_flit_t(rsp_flit_t)
   ) u_msg (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .tile_id_i         (tile_id_i),
       .window_req_valid_i(window_req_valid),
       .window_req_i      (window_req),
       .lock_req_valid_i  (lock_req_valid),
@@ -236,24 +260,37 @@ module cmg_agent_core
       .next_rsp_valid_o  (next_rsp_valid),
       .window_rsp_valid_o(window_rsp_valid),
       .rsp_o             (rsp),
-      .purge_done_o      (purge_done)
+      .purge_done_o      (purge_done),
+      .stale_wake_i      (stale_wake),
+      .wake_busy_o       (wake_busy)
   );
 
   cmg_recovery #(
       .Cfg       (Cfg),
       .req_flit_t(req_flit_t)
   ) u_recovery (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (clear_i),
-      .tile_id_i    (tile_id_i),
-      .enable_o     (enable_o),
-      .release_all_o(release_all),
-      .next_busy_i  (next_busy),
-      .purge_valid_o(purge_valid),
-      .purge_o      (purge),
-      .purge_taken_i(purge_taken),
-      .purge_done_i (purge_done)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .tile_id_i     (tile_id_i),
+      .lease_limit_i (csr_cfg_i.lease_limit),
+      .enable_o      (enable_o),
+      .release_all_o (release_all),
+      .next_busy_i   (next_busy),
+      .wake_busy_i   (wake_busy),
+      .purge_valid_o (purge_valid),
+      .purge_o       (purge),
+      .purge_taken_i (purge_taken),
+      .purge_done_i  (purge_done),
+      .lock_held_i   (lock_held),
+      .lock_word_i   (lock_word),
+      .range_held_i  (range_held),
+      .range_domain_i(range_domain),
+      .lock_report_o (lock_report),
+      .lease_irq_o   (lease_irq),
+      .err_valid_o   (err_valid_o),
+      .err_ready_i   (err_ready_i),
+      .err_o         (err_o)
   );
 
   // assertions

@@ -1,14 +1,16 @@
 module cmg_agent_msg
   import cmg_pkg::*;
 #(
+    parameter cmg_cfg_t Cfg = CmgCfgSmall,
     parameter type req_flit_t = cmg_req_flit_t,
     parameter type fwd_flit_t = cmg_fwd_flit_t,
     parameter type rsp_flit_t = cmg_rsp_flit_t,
     parameter int unsigned ReqDepth = 4,
     parameter int unsigned RspDepth = 4
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic [TileIdW-1:0] tile_id_i,
 
     // launches, written in the cycle of the register write
     input  logic      window_req_valid_i,
@@ -58,8 +60,28 @@ module cmg_agent_msg
     output logic      next_rsp_valid_o,
     output logic      window_rsp_valid_o,
     output rsp_flit_t rsp_o,
-    output logic      purge_done_o
+    output logic      purge_done_o,
+
+    // wake-one answers to windows that are gone, returned to their home
+    input  logic stale_wake_i,
+    output logic wake_busy_o
 );
+
+  // One entry per window is enough, because a window has at most one WAIT from
+  // before a tile reset and the recovery sequence waits for this queue to drain.
+  localparam int unsigned WakeDepth = NumWindows;
+
+  typedef struct packed {
+    logic [TagW-1:0] tag;
+    cmg_wake_info_t  info;
+  } wake_t;
+
+  logic      wake_valid;
+  logic      wake_taken;
+  logic      wake_room;
+  wake_t     wake_in;
+  wake_t     wake_head;
+  req_flit_t wake_req;
 
   logic      req_push;
   req_flit_t req_push_data;
@@ -69,6 +91,7 @@ module cmg_agent_msg
   // request class, launches first and STAT last
   always_comb begin
     defer_req_taken_o = 1'b0;
+    wake_taken = 1'b0;
     purge_taken_o = 1'b0;
     stat_taken_o = 1'b0;
     req_push = 1'b1;
@@ -79,6 +102,9 @@ module cmg_agent_msg
     end else if (defer_req_valid_i) begin
       req_push_data = defer_req_i;
       defer_req_taken_o = req_space_o;
+    end else if (wake_valid) begin
+      req_push_data = wake_req;
+      wake_taken = req_space_o;
     end else if (purge_valid_i) begin
       req_push_data = purge_i;
       purge_taken_o = req_space_o;
@@ -135,6 +161,44 @@ module cmg_agent_msg
       .count_o    ()
   );
 
+  // wake returns
+  assign wake_in.tag  = rsp_in_i.hdr.tag;
+  // the wake info sits at the bottom of the response data, the last payload field
+  assign wake_in.info = cmg_wake_info_t'(rsp_in_i.payload[$bits(cmg_wake_info_t)-1:0]);
+
+  cmg_fifo #(
+      .Depth (WakeDepth),
+      .data_t(wake_t)
+  ) u_wake_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (stale_wake_i),
+      .in_ready_o (wake_room),
+      .in_data_i  (wake_in),
+      .out_valid_o(wake_valid),
+      .out_ready_i(wake_taken),
+      .out_data_o (wake_head),
+      .count_o    ()
+  );
+
+  always_comb begin
+    cmg_amo_req_t body;
+    body = '0;
+    body.sync_addr = wake_head.info.sync_addr;
+    body.op = AmoLoad;
+    body.size64 = wake_head.info.size64;
+    body.wake = WakeOne;
+    wake_req = '0;
+    wake_req.hdr.mtype = MsgWakeReturn;
+    wake_req.hdr.dst = Cfg.slice_node[cmg_sync_slice(wake_head.info.sync_addr)];
+    wake_req.hdr.src = tile_id_i;
+    wake_req.hdr.tag = wake_head.tag;
+    wake_req.payload = body;
+  end
+
+  assign wake_busy_o = wake_valid;
+
   assign acq_sent_o = req_valid_o && req_ready_i && req_o.hdr.mtype == MsgAcq;
   assign acq_sent_index_o = req_o.hdr.tag[NextW-1:0];
 
@@ -152,6 +216,9 @@ module cmg_agent_msg
 
   // assertions
 `ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stale_wake_i |-> wake_room)
+  else $error("more stale wake-ones than windows");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(window_req_valid_i && lock_req_valid_i))
   else $error("two launches in one cycle");
 

@@ -60,7 +60,12 @@ module cmg_agent_next
 
     // tile reset
     input  logic release_all_i,
-    output logic busy_o
+    output logic busy_o,
+
+    // leases
+    output logic [NumNext-1:0]                held_o,
+    output logic [NumNext-1:0][LockAddrW-4:0] word_o,
+    input  logic [NumNext-1:0]                report_i
 );
 
   localparam int unsigned LockWordW = LockAddrW - 3;
@@ -122,7 +127,9 @@ module cmg_agent_next
       dup_match[i] = regs_q[i].word == acq_addr_i[LockAddrW-1:3] &&
           regs_q[i].state inside {NextWaiting, NextBackoff, NextHeld, NextAbandoned};
       free_vec[i] = regs_q[i].state == NextFree;
-      alloc_vec[i] = free_vec[i] && !regs_q[i].send_stat;
+      alloc_vec[i] = free_vec[i] && !regs_q[i].send_stat && !report_i[i];
+      held_o[i] = regs_q[i].state == NextHeld;
+      word_o[i] = regs_q[i].word;
       defer_req_vec[i] = regs_q[i].send_acq || regs_q[i].send_rel;
       defer_rsp_vec[i] = regs_q[i].send_grant;
       stat_vec[i] = regs_q[i].send_stat;

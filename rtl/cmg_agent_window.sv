@@ -12,6 +12,7 @@ module cmg_agent_window
     input logic [TileIdW-1:0] tile_id_i,
     input logic               doorbell_i,
     input logic               err_irq_i,
+    input logic               lease_irq_i,
 
     // register bus
     input  logic           reg_wr_valid_i,
@@ -52,7 +53,12 @@ module cmg_agent_window
     input logic      [WindowW-1:0] grant_window_i,
     input logic                    grant_poison_i,
     input logic                    rsp_valid_i,
-    input rsp_flit_t               rsp_i
+    input rsp_flit_t               rsp_i,
+
+    // wake-one for a window that is gone, and range holds under lease
+    output logic                               stale_wake_o,
+    output logic [NumWindows-1:0]              range_held_o,
+    output logic [NumWindows-1:0][DomainW-1:0] range_domain_o
 );
 
   localparam int unsigned RangeLimitW = RangeAddrW + 1;
@@ -258,7 +264,7 @@ module cmg_agent_window
             launch_ctl.state = WinDone;
             launch_ctl.code  = StNoNext;
           end else begin
-            // a free register whose STAT is still queued cannot be reused yet
+            // a free register whose STAT or lease record is still queued cannot be reused yet
             wr_stall = !acq_can_alloc_i;
             launch_sends_req = 1'b1;
             acq_launch = 1'b1;
@@ -532,6 +538,7 @@ module cmg_agent_window
       end
       status[IrqDoorbell] = status[IrqDoorbell] || doorbell_i;
       status[IrqError] = status[IrqError] || err_irq_i;
+      status[IrqLease] = status[IrqLease] || lease_irq_i;
       irq_status_q <= status;
     end
   end
@@ -554,8 +561,19 @@ module cmg_agent_window
   end
 
   // window completions
-  assign rsp_window  = rsp_i.hdr.tag[WindowW-1:0];
-  assign rsp_current = rsp_i.hdr.tag[TagW-1-:GenW] == gen_q;
+  assign rsp_window = rsp_i.hdr.tag[WindowW-1:0];
+  // while the recovery sequence runs every window is IDLE, and every answer that
+  // arrives belongs to an older generation, however many resets it has missed
+  assign rsp_current = rsp_i.hdr.tag[TagW-1-:GenW] == gen_q && enable_i;
+  assign stale_wake_o = rsp_valid_i && !rsp_current && rsp_i.hdr.mtype == MsgWaitRsp &&
+      rsp_payload.wake_one;
+
+  always_comb begin
+    for (int unsigned w = 0; w < NumWindows; w++) begin
+      range_held_o[w]   = wins_q[w].state == WinHoldRange;
+      range_domain_o[w] = wins_q[w].domain;
+    end
+  end
   assign rsp_payload = cmg_rsp_t'(rsp_i.payload);
 
   always_comb begin
@@ -601,7 +619,7 @@ module cmg_agent_window
         wins_q[w].code <= StIdle;
       end
       gen_q   <= '0;
-      clear_q <= 1'b0;
+      clear_q <= 1'b1;
     end else begin
       clear_q <= clear_i;
       if (clear_i && !clear_q) begin

@@ -8,9 +8,11 @@ module cmg_csr #(
     input  apb_req_t                        apb_req_i,
     output apb_rsp_t                        apb_rsp_o,
     output cmg_pkg::cmg_csr_cfg_t           cfg_o,
-    output logic                            doorbell_o   [ Cfg.num_tiles],
-    input  cmg_pkg::cmg_slice_event_t       slice_event_i[Cfg.num_slices],
-    input  logic                            init_done_i  [Cfg.num_slices],
+    output logic                            doorbell_o     [ Cfg.num_tiles],
+    input  cmg_pkg::cmg_slice_event_t       slice_event_i  [Cfg.num_slices],
+    input  logic                            init_done_i    [Cfg.num_slices],
+    input  logic                            mem_init_done_i[Cfg.num_slices],
+    input  logic                            ecc_used_i     [Cfg.num_slices],
     input  logic                            log_valid_i,
     output logic                            log_pop_o,
     input  cmg_pkg::cmg_err_rec_t           log_i,
@@ -25,7 +27,6 @@ module cmg_csr #(
   localparam int unsigned NumSlices = Cfg.num_slices;
   localparam int unsigned RegW = 32;
   localparam int unsigned StrbW = RegW / 8;
-  localparam int unsigned SumW = 2 * StatW;
   localparam int unsigned SliceFieldW = ApbAddrW - 6;
   localparam int unsigned SliceFirst = 32'(CsrSliceBase) >> 6;
   localparam int unsigned SliceIndexW = NumSlices > 1 ? $clog2(NumSlices) : 1;
@@ -78,12 +79,12 @@ module cmg_csr #(
   logic             [       RegW-1:0] ecc_mask_hi_q;
   logic             [  EccCheckW-1:0] ecc_check_q;
   logic                               ecc_arm_q;
-  logic                               init_done_q;
+  logic             [            1:0] init_done_q;
 
   // counters
   cmg_slice_event_t                   event_q         [NumSlices];
   logic             [       RegW-1:0] count_q         [NumSlices] [NumCounts];
-  logic             [       SumW-1:0] wait_sum_q      [NumSlices];
+  logic             [     2*RegW-1:0] wait_sum_read   [NumSlices];
   logic             [      StatW-1:0] wait_max_q      [NumSlices];
   logic             [  NumSlices-1:0] counter_clear;
 
@@ -117,8 +118,8 @@ module cmg_csr #(
       CntAmo: slice_data = count_q[slice_index][CountAmo];
       CntWait: slice_data = count_q[slice_index][CountWait];
       CntBarrier: slice_data = count_q[slice_index][CountBarrier];
-      CntWaitSumLo: slice_data = wait_sum_q[slice_index][RegW-1:0];
-      CntWaitSumHi: slice_data = wait_sum_q[slice_index][SumW-1:RegW];
+      CntWaitSumLo: slice_data = wait_sum_read[slice_index][RegW-1:0];
+      CntWaitSumHi: slice_data = wait_sum_read[slice_index][2*RegW-1:RegW];
       CntWaitMax: slice_data = wait_max_q[slice_index];
       default: slice_defined = 1'b0;
     endcase
@@ -133,7 +134,7 @@ module cmg_csr #(
       CsrId: read_data = CmgIdValue;
       CsrVersion: read_data = CmgVersionValue;
       CsrBuild: read_data = BuildValue;
-      CsrInitStatus: read_data = RegW'({1'b1, init_done_q});
+      CsrInitStatus: read_data = RegW'(init_done_q);
       CsrLeaseLimit: begin
         read_data = lease_limit_q;
         writable  = 1'b1;
@@ -214,6 +215,16 @@ module cmg_csr #(
   assign wdata = apb_req_i.pwdata;
   assign wstrb = apb_req_i.pstrb;
 
+  // a used injection disarms, and a write of the arm bit in the same cycle wins
+  logic ecc_used;
+
+  always_comb begin
+    ecc_used = 1'b0;
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      ecc_used = ecc_used || ecc_used_i[s];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lease_limit_q <= '0;
@@ -225,21 +236,28 @@ module cmg_csr #(
       ecc_mask_hi_q <= '0;
       ecc_check_q <= '0;
       ecc_arm_q <= 1'b0;
-    end else if (write_fire) begin
-      case (address)
-        CsrLeaseLimit: lease_limit_q <= merge(lease_limit_q, wdata, wstrb);
-        CsrRecovery: poison_policy_q <= wstrb[0] ? wdata[0] : poison_policy_q;
-        CsrNackBackoff: nack_backoff_q <= 16'(merge(RegW'(nack_backoff_q), wdata, wstrb));
-        CsrErrTarget: err_target_q <= wstrb[0] ? wdata[TileIdW-1:0] : err_target_q;
-        CsrEccAddr: ecc_addr_q <= SyncAddrW'(merge(RegW'(ecc_addr_q), wdata, wstrb));
-        CsrEccMaskLo: ecc_mask_lo_q <= merge(ecc_mask_lo_q, wdata, wstrb);
-        CsrEccMaskHi: ecc_mask_hi_q <= merge(ecc_mask_hi_q, wdata, wstrb);
-        CsrEccCtrl: begin
-          ecc_check_q <= wstrb[0] ? wdata[EccCheckW-1:0] : ecc_check_q;
-          ecc_arm_q   <= wstrb[3] ? wdata[RegW-1] : ecc_arm_q;
-        end
-        default: ;
-      endcase
+    end else begin
+      if (ecc_used) begin
+        ecc_arm_q <= 1'b0;
+      end
+      if (write_fire) begin
+        case (address)
+          CsrLeaseLimit: lease_limit_q <= merge(lease_limit_q, wdata, wstrb);
+          CsrRecovery: poison_policy_q <= wstrb[0] ? wdata[0] : poison_policy_q;
+          CsrNackBackoff: nack_backoff_q <= 16'(merge(RegW'(nack_backoff_q), wdata, wstrb));
+          CsrErrTarget: err_target_q <= wstrb[0] ? wdata[TileIdW-1:0] : err_target_q;
+          CsrEccAddr: ecc_addr_q <= SyncAddrW'(merge(RegW'(ecc_addr_q), wdata, wstrb));
+          CsrEccMaskLo: ecc_mask_lo_q <= merge(ecc_mask_lo_q, wdata, wstrb);
+          CsrEccMaskHi: ecc_mask_hi_q <= merge(ecc_mask_hi_q, wdata, wstrb);
+          CsrEccCtrl: begin
+            ecc_check_q <= wstrb[0] ? wdata[EccCheckW-1:0] : ecc_check_q;
+            if (wstrb[3]) begin
+              ecc_arm_q <= wdata[RegW-1];
+            end
+          end
+          default: ;
+        endcase
+      end
     end
   end
 
@@ -276,21 +294,38 @@ module cmg_csr #(
   // init status
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      init_done_q <= 1'b0;
+      init_done_q <= '0;
     end else begin
-      init_done_q <= 1'b1;
+      init_done_q <= '1;
       for (int unsigned s = 0; s < NumSlices; s++) begin
         if (!init_done_i[s]) begin
-          init_done_q <= 1'b0;
+          init_done_q[0] <= 1'b0;
+        end
+        if (!mem_init_done_i[s]) begin
+          init_done_q[1] <= 1'b0;
         end
       end
     end
   end
 
-  // per slice counters
+  // The store of the high half waits one cycle after a WAIT_SUM_LO read, because
+  // the carry still pending at that read reaches the high half at its edge.
+  logic                   snap_take_q;
+  logic [SliceIndexW-1:0] snap_slice_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_take_q  <= 1'b0;
+      snap_slice_q <= '0;
+    end else begin
+      snap_take_q  <= setup && !apb_req_i.pwrite && slice_hit && slice_offset == CntWaitSumLo;
+      snap_slice_q <= slice_index;
+    end
+  end
+
+  // per slice counters, an event meeting a clear counted after it
   for (genvar s = 0; s < NumSlices; s++) begin : gen_slice
     logic [NumCounts-1:0] strobe;
-    logic [SumW:0] wait_sum_next;
 
     assign counter_clear[s] = write_fire && address == CsrCounterClear && wstrb[0] && wdata[s];
 
@@ -314,27 +349,90 @@ module cmg_csr #(
         if (!rst_ni) begin
           count_q[s][c] <= '0;
         end else if (counter_clear[s]) begin
-          count_q[s][c] <= '0;
+          count_q[s][c] <= RegW'(strobe[c]);
         end else if (strobe[c] && count_q[s][c] != '1) begin
           count_q[s][c] <= count_q[s][c] + 1'b1;
         end
       end
     end
 
-    // the carry out of the sum saturates it
-    assign wait_sum_next = {1'b0, wait_sum_q[s]} + (SumW + 1)'(event_q[s].wait_cycles[WaitSrcQlock]);
+    // Two adds and two compares run ahead of the 64-bit sum, and the high half
+    // takes the carry one cycle after the low half.
+    logic [StatW-1:0] lane[NumWaitSrcs];
+    logic [StatW:0] pair_sum_q;
+    logic [StatW-1:0] pair_max_q;
+    logic [StatW-1:0] third_q;
+    logic pair_valid_q;
+    logic [StatW+1:0] sample_sum_q;
+    logic [StatW-1:0] sample_max_q;
+    logic sample_valid_q;
+    logic [RegW-1:0] lo_base;
+    logic [StatW-1:0] max_base;
+    logic [RegW:0] lo_next;
+    logic [2:0] hi_add_q;
+    logic [RegW:0] hi_next;
+    logic [RegW-1:0] sum_lo_q;
+    logic [RegW-1:0] sum_hi_q;
+    logic [RegW-1:0] sum_hi_snap_q;
+    logic full;
+    logic full_q;
+
+    for (genvar l = 0; l < NumWaitSrcs; l++) begin : gen_lane
+      assign lane[l] = event_q[s].wait_valid[l] ? event_q[s].wait_cycles[l] : '0;
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        wait_sum_q[s] <= '0;
+        pair_valid_q   <= 1'b0;
+        sample_valid_q <= 1'b0;
+      end else begin
+        pair_valid_q   <= |event_q[s].wait_valid;
+        sample_valid_q <= pair_valid_q;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      pair_sum_q <= {1'b0, lane[WaitSrcQlock]} + (StatW + 1)'(lane[WaitSrcRange]);
+      pair_max_q   <= lane[WaitSrcRange] > lane[WaitSrcQlock] ? lane[WaitSrcRange] : lane[WaitSrcQlock];
+      third_q <= lane[WaitSrcAddr];
+      sample_sum_q <= {1'b0, pair_sum_q} + (StatW + 2)'(third_q);
+      sample_max_q <= third_q > pair_max_q ? third_q : pair_max_q;
+    end
+
+    // a clear zeroes the sum and the maximum under the sample of its cycle
+    assign lo_base = counter_clear[s] ? '0 : sum_lo_q;
+    assign max_base = counter_clear[s] ? '0 : wait_max_q[s];
+    assign lo_next = {1'b0, lo_base} + (RegW + 1)'(sample_sum_q[RegW-1:0]);
+    assign hi_next = {1'b0, sum_hi_q} + (RegW + 1)'(hi_add_q);
+    // the carry out of the high half saturates the whole sum
+    assign full = full_q || hi_next[RegW];
+    assign wait_sum_read[s] = {sum_hi_snap_q, full ? '1 : sum_lo_q};
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sum_lo_q <= '0;
+        sum_hi_q <= '0;
+        hi_add_q <= '0;
+        full_q <= 1'b0;
         wait_max_q[s] <= '0;
-      end else if (counter_clear[s]) begin
-        wait_sum_q[s] <= '0;
-        wait_max_q[s] <= '0;
-      end else if (event_q[s].wait_valid[WaitSrcQlock]) begin
-        wait_sum_q[s] <= wait_sum_next[SumW] ? '1 : wait_sum_next[SumW-1:0];
-        if (event_q[s].wait_cycles[WaitSrcQlock] > wait_max_q[s]) begin
-          wait_max_q[s] <= event_q[s].wait_cycles[WaitSrcQlock];
+        sum_hi_snap_q <= '0;
+      end else begin
+        full_q <= full && !counter_clear[s];
+        sum_hi_q <= counter_clear[s] ? '0 : hi_next[RegW-1:0];
+        sum_lo_q <= lo_base;
+        wait_max_q[s] <= max_base;
+        hi_add_q <= '0;
+        if (sample_valid_q) begin
+          sum_lo_q <= lo_next[RegW-1:0];
+          hi_add_q <= 3'(sample_sum_q[StatW+1:RegW]) + 3'(lo_next[RegW]);
+          if (sample_max_q > max_base) begin
+            wait_max_q[s] <= sample_max_q;
+          end
+        end
+        if (counter_clear[s]) begin
+          sum_hi_snap_q <= '0;
+        end else if (snap_take_q && snap_slice_q == SliceIndexW'(s)) begin
+          sum_hi_snap_q <= full_q ? '1 : sum_hi_q;
         end
       end
     end

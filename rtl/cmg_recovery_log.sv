@@ -4,9 +4,13 @@ module cmg_recovery_log #(
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
-    input  logic                        err_valid_i  [Cfg.num_slices],
-    output logic                        err_ready_o  [Cfg.num_slices],
-    input  cmg_pkg::cmg_err_rec_t       err_i        [Cfg.num_slices],
+    input  logic                        err_valid_i     [Cfg.num_slices],
+    output logic                        err_ready_o     [Cfg.num_slices],
+    input  cmg_pkg::cmg_err_rec_t       err_i           [Cfg.num_slices],
+    input  logic                        tile_err_valid_i[ Cfg.num_tiles],
+    output logic                        tile_err_ready_o[ Cfg.num_tiles],
+    input  cmg_pkg::cmg_err_rec_t       tile_err_i      [ Cfg.num_tiles],
+    input  logic                  [1:0] slice_drop_i    [Cfg.num_slices],
     output logic                        log_valid_o,
     input  logic                        log_pop_i,
     output cmg_pkg::cmg_err_rec_t       log_o,
@@ -16,100 +20,165 @@ module cmg_recovery_log #(
 
   import cmg_pkg::*;
 
-  localparam int unsigned NumInputs = Cfg.num_slices;
-  localparam int unsigned InputW = NumInputs > 1 ? $clog2(NumInputs) : 1;
+  // slices first, then tiles, in groups of eight per first-level arbiter
+  localparam int unsigned NumInputs = Cfg.num_slices + Cfg.num_tiles;
+  localparam int unsigned GroupSize = 8;
+  localparam int unsigned NumGroups = (NumInputs + GroupSize - 1) / GroupSize;
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned CountW = PtrW + 1;
   localparam int unsigned StatusW = 8;
 
-  // round-robin funnel
-  logic         [NumInputs-1:0] request;
-  logic         [NumInputs-1:0] grant;
-  logic         [   InputW-1:0] grant_index;
-  logic         [   InputW-1:0] next_index_q;
-  logic                         any_request;
-  logic                         hold_valid_q [NumInputs];
-  cmg_err_rec_t                 hold_rec_q   [NumInputs];
+  function automatic logic [GroupSize-1:0] pick_group(logic [GroupSize-1:0] request,
+                                                      logic [GroupSize-1:0] last);
+    logic [GroupSize-1:0] masked;
+    masked = request & ~(last | (last - 1'b1));
+    return masked != '0 ? masked & (~masked + 1'b1) : request & (~request + 1'b1);
+  endfunction
+
+  function automatic logic [NumGroups-1:0] pick_top(logic [NumGroups-1:0] request,
+                                                    logic [NumGroups-1:0] last);
+    logic [NumGroups-1:0] masked;
+    masked = request & ~(last | (last - 1'b1));
+    return masked != '0 ? masked & (~masked + 1'b1) : request & (~request + 1'b1);
+  endfunction
+
+  // input holding registers
+  logic                         in_valid    [NumInputs];
+  cmg_err_rec_t                 in_rec      [NumInputs];
+  logic                         hold_valid_q[NumInputs];
+  cmg_err_rec_t                 hold_rec_q  [NumInputs];
+  logic         [NumInputs-1:0] hold_grant;
+
+  for (genvar s = 0; s < Cfg.num_slices; s++) begin : gen_slice_in
+    assign in_valid[s] = err_valid_i[s];
+    assign in_rec[s] = err_i[s];
+    assign err_ready_o[s] = !hold_valid_q[s];
+  end
+
+  for (genvar t = 0; t < Cfg.num_tiles; t++) begin : gen_tile_in
+    assign in_valid[Cfg.num_slices+t] = tile_err_valid_i[t];
+    assign in_rec[Cfg.num_slices+t] = tile_err_i[t];
+    assign tile_err_ready_o[t] = !hold_valid_q[Cfg.num_slices+t];
+  end
 
   // Every input is taken into its own holding register, so READY is a flop and
-  // no combinational path runs from a slice to the funnel and back. An input
+  // no combinational path runs from a source to the funnel and back. An input
   // takes at most one record every two cycles.
   for (genvar i = 0; i < NumInputs; i++) begin : gen_hold
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         hold_valid_q[i] <= 1'b0;
       end else if (!hold_valid_q[i]) begin
-        hold_valid_q[i] <= err_valid_i[i];
-      end else if (grant[i]) begin
+        hold_valid_q[i] <= in_valid[i];
+      end else if (hold_grant[i]) begin
         hold_valid_q[i] <= 1'b0;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (!hold_valid_q[i] && err_valid_i[i]) begin
-        hold_rec_q[i] <= err_i[i];
+      if (!hold_valid_q[i] && in_valid[i]) begin
+        hold_rec_q[i] <= in_rec[i];
+      end
+    end
+  end
+
+  // first level, one record per group and cycle into the group register
+  logic         [NumGroups-1:0] group_grant;
+  cmg_err_rec_t                 group_rec_q   [NumGroups];
+  logic         [NumGroups-1:0] group_valid_q;
+
+  for (genvar g = 0; g < NumGroups; g++) begin : gen_group
+    localparam int unsigned First = g * GroupSize;
+    localparam int unsigned Size = NumInputs - First < GroupSize ? NumInputs - First : GroupSize;
+
+    logic         [GroupSize-1:0] request;
+    logic         [GroupSize-1:0] grant;
+    logic         [GroupSize-1:0] last_q;
+    logic                         open;
+    cmg_err_rec_t                 chosen;
+
+    always_comb begin
+      request = '0;
+      for (int unsigned k = 0; k < Size; k++) begin
+        request[k] = hold_valid_q[First+k];
       end
     end
 
-    assign request[i] = hold_valid_q[i];
-    assign err_ready_o[i] = !hold_valid_q[i];
+    assign open  = !group_valid_q[g] || group_grant[g];
+    assign grant = open ? pick_group(request, last_q) : '0;
+
+    always_comb begin
+      chosen = '0;
+      for (int unsigned k = 0; k < Size; k++) begin
+        if (grant[k]) begin
+          chosen = hold_rec_q[First+k];
+        end
+      end
+    end
+
+    for (genvar k = 0; k < GroupSize; k++) begin : gen_grant
+      if (k < Size) begin : gen_used
+        assign hold_grant[First+k] = grant[k];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        last_q <= '0;
+        group_valid_q[g] <= 1'b0;
+      end else begin
+        if (grant != '0) begin
+          last_q <= grant;
+        end
+        if (open) begin
+          group_valid_q[g] <= request != '0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (grant != '0) begin
+        group_rec_q[g] <= chosen;
+      end
+    end
   end
 
-  assign any_request = |request;
+  // second level into the funnel output register
+  logic         [NumGroups-1:0] top_last_q;
+  logic                         stage_valid_q;
+  cmg_err_rec_t                 stage_rec_q;
+  cmg_err_rec_t                 group_chosen;
 
-  // first requester at or above the pointer, else the first one below it
+  assign group_grant = pick_top(group_valid_q, top_last_q);
+
   always_comb begin
-    logic found;
-    found = 1'b0;
-    grant_index = '0;
-    for (int unsigned i = 0; i < NumInputs; i++) begin
-      if (!found && request[i] && InputW'(i) >= next_index_q) begin
-        found = 1'b1;
-        grant_index = InputW'(i);
-      end
-    end
-    for (int unsigned i = 0; i < NumInputs; i++) begin
-      if (!found && request[i]) begin
-        found = 1'b1;
-        grant_index = InputW'(i);
+    group_chosen = '0;
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      if (group_grant[g]) begin
+        group_chosen = group_rec_q[g];
       end
     end
   end
-
-  always_comb begin
-    grant = '0;
-    if (any_request) begin
-      grant[grant_index] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      next_index_q <= '0;
-    end else if (any_request) begin
-      next_index_q <= grant_index == InputW'(NumInputs - 1) ? '0 : grant_index + 1'b1;
-    end
-  end
-
-  // funnel output register
-  logic         stage_valid_q;
-  cmg_err_rec_t stage_rec_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
+      top_last_q <= '0;
     end else begin
-      stage_valid_q <= any_request;
+      stage_valid_q <= group_grant != '0;
+      if (group_grant != '0) begin
+        top_last_q <= group_grant;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (any_request) begin
-      stage_rec_q <= hold_rec_q[grant_index];
+    if (group_grant != '0) begin
+      stage_rec_q <= group_chosen;
     end
   end
 
-  // record fifo
+  // record fifo, which drops rather than holds a record that finds it full
   cmg_err_rec_t               storage_q   [Depth];
   logic         [   PtrW-1:0] write_ptr_q;
   logic         [   PtrW-1:0] read_ptr_q;
@@ -119,11 +188,23 @@ module cmg_recovery_log #(
   logic                       pop;
   logic                       push;
   logic                       drop;
+  logic         [StatusW-1:0] drop_count;
+  logic         [  StatusW:0] dropped_next;
 
   assign full = count_q == CountW'(Depth);
   assign pop  = log_pop_i && count_q != '0;
   assign push = stage_valid_q && (!full || pop);
   assign drop = stage_valid_q && full && !pop;
+
+  // records dropped here and at the slices' own queues
+  always_comb begin
+    drop_count = StatusW'(drop);
+    for (int unsigned s = 0; s < Cfg.num_slices; s++) begin
+      drop_count = drop_count + StatusW'(slice_drop_i[s]);
+    end
+  end
+
+  assign dropped_next = {1'b0, dropped_q} + {1'b0, drop_count};
 
   always_ff @(posedge clk_i) begin
     if (push) begin
@@ -149,9 +230,7 @@ module cmg_recovery_log #(
       end else if (pop && !push) begin
         count_q <= count_q - 1'b1;
       end
-      if (drop && dropped_q != '1) begin
-        dropped_q <= dropped_q + 1'b1;
-      end
+      dropped_q <= dropped_next[StatusW] ? '1 : dropped_next[StatusW-1:0];
     end
   end
 
@@ -173,24 +252,24 @@ module cmg_recovery_log #(
     logic         waiting_q;
 
     // explicit history, because Verilator misjudges $stable on an unpacked array element
-    assign record = err_i[i];
+    assign record = in_rec[i];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         waiting_q <= 1'b0;
         record_q  <= '0;
       end else begin
-        waiting_q <= err_valid_i[i] && !err_ready_o[i];
+        waiting_q <= in_valid[i] && hold_valid_q[i];
         record_q  <= record;
       end
     end
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        waiting_q |-> err_valid_i[i] && record == record_q)
+        waiting_q |-> in_valid[i] && record == record_q)
     else $error("error record changed or withdrawn while waiting");
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(group_grant))
   else $error("funnel grant is not one-hot");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountW'(Depth))

@@ -20,30 +20,39 @@ module cmg_slice #(
     output rsp_flit_t                                         rsp_o,
     output cmg_pkg::cmg_slice_event_t                         event_o,
     output logic                                              init_done_o,
+    output logic                                              mem_init_done_o,
+    output logic                                              ecc_used_o,
     output logic                                              err_valid_o,
     input  logic                                              err_ready_i,
-    output cmg_pkg::cmg_err_rec_t                             err_o
+    output cmg_pkg::cmg_err_rec_t                             err_o,
+    output logic                      [                  1:0] err_drop_o
 );
 
   import cmg_pkg::*;
 
   // unit input queues
   localparam int unsigned QueueQlock = 0;
-  localparam int unsigned QueueLocal = 1;
-  localparam int unsigned NumQueues = 2;
+  localparam int unsigned QueueRange = 1;
+  localparam int unsigned QueueAmo = 2;
+  localparam int unsigned QueueBarrier = 3;
+  localparam int unsigned QueueLocal = 4;
+  localparam int unsigned NumQueues = 5;
   localparam int unsigned QlockDepth = 4;
-  localparam int unsigned LocalDepth = 2;
+  localparam int unsigned UnitDepth = 2;
 
   // purge, response and error sources
-  localparam int unsigned NumPurgeUnits = 1;
-  localparam int unsigned NumRspSources = 2;
+  localparam int unsigned NumUnits = 5;
+  localparam int unsigned NumRspSources = 6;
+  localparam int unsigned NumErrSources = 3;
   localparam int unsigned ErrDepth = 4;
-  localparam int unsigned ErrDropW = 8;
 
   // dispatch by message type
-  logic [NumQueues-1:0] target;
-  logic [NumQueues-1:0] queue_ready;
-  logic [NumQueues-1:0] queue_push;
+  logic      [NumQueues-1:0] target;
+  logic      [NumQueues-1:0] queue_ready;
+  logic      [NumQueues-1:0] queue_push;
+  logic      [NumQueues-1:0] unit_valid;
+  logic      [NumQueues-1:0] unit_ready;
+  req_flit_t                 unit_req     [NumQueues];
 
   always_comb begin
     target = '0;
@@ -51,9 +60,17 @@ module cmg_slice #(
       MsgAcq, MsgRel, MsgStat: begin
         target[QueueQlock] = 1'b1;
       end
+      MsgRangeItem, MsgRangeBegin, MsgRangeEnd: begin
+        target[QueueRange] = 1'b1;
+      end
+      MsgAmo, MsgWait, MsgWakeReturn: begin
+        target[QueueAmo] = 1'b1;
+      end
+      MsgBarrier: begin
+        target[QueueBarrier] = 1'b1;
+      end
       MsgPurge: begin
-        target[QueueQlock] = 1'b1;
-        target[QueueLocal] = 1'b1;
+        target = '1;
       end
       default: begin
         target[QueueLocal] = 1'b1;
@@ -65,33 +82,34 @@ module cmg_slice #(
   assign req_ready_o = &(~target | queue_ready);
   assign queue_push  = req_valid_i && req_ready_o ? target : '0;
 
+  for (genvar queue = 0; queue < NumQueues; queue++) begin : gen_queue
+    cmg_fifo #(
+        .Depth (queue == QueueQlock ? QlockDepth : UnitDepth),
+        .data_t(req_flit_t)
+    ) u_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (queue_push[queue]),
+        .in_ready_o (queue_ready[queue]),
+        .in_data_i  (req_i),
+        .out_valid_o(unit_valid[queue]),
+        .out_ready_i(unit_ready[queue]),
+        .out_data_o (unit_req[queue]),
+        .count_o    ()
+    );
+  end
+
+  // answers, completions and events of the units
+  logic             rsp_source_valid[NumRspSources];
+  logic             rsp_source_ready[NumRspSources];
+  rsp_flit_t        rsp_source      [NumRspSources];
+  logic             purge_done      [NumUnits];
+  cmg_slice_event_t unit_event      [NumUnits];
+  logic             err_source_valid[NumErrSources];
+  cmg_err_rec_t     err_source      [NumErrSources];
+
   // queue-lock home
-  logic         qlock_valid;
-  logic         qlock_ready;
-  req_flit_t    qlock_req;
-  logic         qlock_rsp_valid;
-  logic         qlock_rsp_ready;
-  rsp_flit_t    qlock_rsp;
-  logic         qlock_purge_done;
-  logic         qlock_err_valid;
-  cmg_err_rec_t qlock_err;
-
-  cmg_fifo #(
-      .Depth (QlockDepth),
-      .data_t(req_flit_t)
-  ) u_qlock_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (queue_push[QueueQlock]),
-      .in_ready_o (queue_ready[QueueQlock]),
-      .in_data_i  (req_i),
-      .out_valid_o(qlock_valid),
-      .out_ready_i(qlock_ready),
-      .out_data_o (qlock_req),
-      .count_o    ()
-  );
-
   cmg_qlock_home #(
       .Cfg       (Cfg),
       .req_flit_t(req_flit_t),
@@ -102,79 +120,134 @@ module cmg_slice #(
       .rst_ni      (rst_ni),
       .slice_id_i  (slice_id_i),
       .node_i      (node_i),
-      .req_valid_i (qlock_valid),
-      .req_ready_o (qlock_ready),
-      .req_i       (qlock_req),
+      .req_valid_i (unit_valid[QueueQlock]),
+      .req_ready_o (unit_ready[QueueQlock]),
+      .req_i       (unit_req[QueueQlock]),
       .fwd_valid_o (fwd_valid_o),
       .fwd_ready_i (fwd_ready_i),
       .fwd_o       (fwd_o),
-      .rsp_valid_o (qlock_rsp_valid),
-      .rsp_ready_i (qlock_rsp_ready),
-      .rsp_o       (qlock_rsp),
-      .purge_done_o(qlock_purge_done),
-      .event_o     (event_o),
+      .rsp_valid_o (rsp_source_valid[0]),
+      .rsp_ready_i (rsp_source_ready[0]),
+      .rsp_o       (rsp_source[0]),
+      .purge_done_o(purge_done[0]),
+      .event_o     (unit_event[0]),
       .init_done_o (init_done_o),
-      .err_valid_o (qlock_err_valid),
-      .err_o       (qlock_err)
+      .err_valid_o (err_source_valid[0]),
+      .err_o       (err_source[0])
   );
 
-  // requests for absent units and PURGE completion
-  logic      local_valid;
-  logic      local_ready;
-  req_flit_t local_req;
-  logic      local_rsp_valid;
-  logic      local_rsp_ready;
-  rsp_flit_t local_rsp;
-  logic      purge_done      [NumPurgeUnits];
-
-  assign purge_done[0] = qlock_purge_done;
-
-  cmg_fifo #(
-      .Depth (LocalDepth),
-      .data_t(req_flit_t)
-  ) u_local_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (queue_push[QueueLocal]),
-      .in_ready_o (queue_ready[QueueLocal]),
-      .in_data_i  (req_i),
-      .out_valid_o(local_valid),
-      .out_ready_i(local_ready),
-      .out_data_o (local_req),
-      .count_o    ()
+  // range home
+  cmg_range_home #(
+      .Cfg       (Cfg),
+      .req_flit_t(req_flit_t),
+      .rsp_flit_t(rsp_flit_t)
+  ) u_range_home (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .slice_id_i  (slice_id_i),
+      .node_i      (node_i),
+      .req_valid_i (unit_valid[QueueRange]),
+      .req_ready_o (unit_ready[QueueRange]),
+      .req_i       (unit_req[QueueRange]),
+      .rsp_valid_o (rsp_source_valid[1]),
+      .rsp_ready_i (rsp_source_ready[1]),
+      .rsp_o       (rsp_source[1]),
+      .purge_done_o(purge_done[1]),
+      .event_o     (unit_event[1])
   );
 
+  // AMO unit and waiter
+  logic         wait_op_valid;
+  cmg_wait_op_t wait_op;
+  logic         wait_room;
+
+  cmg_amo_unit #(
+      .Cfg       (Cfg),
+      .req_flit_t(req_flit_t),
+      .rsp_flit_t(rsp_flit_t)
+  ) u_amo_unit (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .slice_id_i     (slice_id_i),
+      .node_i         (node_i),
+      .req_valid_i    (unit_valid[QueueAmo]),
+      .req_ready_o    (unit_ready[QueueAmo]),
+      .req_i          (unit_req[QueueAmo]),
+      .rsp_valid_o    (rsp_source_valid[2]),
+      .rsp_ready_i    (rsp_source_ready[2]),
+      .rsp_o          (rsp_source[2]),
+      .purge_done_o   (purge_done[2]),
+      .event_o        (unit_event[2]),
+      .csr_cfg_i      (csr_cfg_i),
+      .ecc_used_o     (ecc_used_o),
+      .init_done_o    (mem_init_done_o),
+      .wait_op_valid_o(wait_op_valid),
+      .wait_op_o      (wait_op),
+      .wait_room_i    (wait_room),
+      .err_valid_o    (err_source_valid[1]),
+      .err_o          (err_source[1])
+  );
+
+  cmg_waiter #(
+      .Cfg       (Cfg),
+      .rsp_flit_t(rsp_flit_t)
+  ) u_waiter (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .slice_id_i     (slice_id_i),
+      .node_i         (node_i),
+      .wait_op_valid_i(wait_op_valid),
+      .wait_op_i      (wait_op),
+      .wait_room_o    (wait_room),
+      .rsp_valid_o    (rsp_source_valid[3]),
+      .rsp_ready_i    (rsp_source_ready[3]),
+      .rsp_o          (rsp_source[3]),
+      .purge_done_o   (purge_done[3]),
+      .event_o        (unit_event[3]),
+      .err_valid_o    (err_source_valid[2]),
+      .err_o          (err_source[2])
+  );
+
+  // barrier unit
+  cmg_barrier #(
+      .Cfg       (Cfg),
+      .req_flit_t(req_flit_t),
+      .rsp_flit_t(rsp_flit_t)
+  ) u_barrier (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .slice_id_i  (slice_id_i),
+      .node_i      (node_i),
+      .req_valid_i (unit_valid[QueueBarrier]),
+      .req_ready_o (unit_ready[QueueBarrier]),
+      .req_i       (unit_req[QueueBarrier]),
+      .rsp_valid_o (rsp_source_valid[4]),
+      .rsp_ready_i (rsp_source_ready[4]),
+      .rsp_o       (rsp_source[4]),
+      .purge_done_o(purge_done[4]),
+      .event_o     (unit_event[4])
+  );
+
+  // PURGE completion and stray requests
   cmg_slice_local #(
       .Cfg       (Cfg),
       .req_flit_t(req_flit_t),
       .rsp_flit_t(rsp_flit_t),
-      .NumUnits  (NumPurgeUnits)
+      .NumUnits  (NumUnits)
   ) u_local (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .node_i      (node_i),
-      .req_valid_i (local_valid),
-      .req_ready_o (local_ready),
-      .req_i       (local_req),
+      .req_valid_i (unit_valid[QueueLocal]),
+      .req_ready_o (unit_ready[QueueLocal]),
+      .req_i       (unit_req[QueueLocal]),
       .purge_done_i(purge_done),
-      .rsp_valid_o (local_rsp_valid),
-      .rsp_ready_i (local_rsp_ready),
-      .rsp_o       (local_rsp)
+      .rsp_valid_o (rsp_source_valid[5]),
+      .rsp_ready_i (rsp_source_ready[5]),
+      .rsp_o       (rsp_source[5])
   );
 
   // response merge
-  logic      rsp_source_valid[NumRspSources];
-  logic      rsp_source_ready[NumRspSources];
-  rsp_flit_t rsp_source      [NumRspSources];
-
-  assign rsp_source_valid[0] = qlock_rsp_valid;
-  assign rsp_source[0] = qlock_rsp;
-  assign qlock_rsp_ready = rsp_source_ready[0];
-  assign rsp_source_valid[1] = local_rsp_valid;
-  assign rsp_source[1] = local_rsp;
-  assign local_rsp_ready = rsp_source_ready[1];
-
   cmg_slice_merge #(
       .NumInputs(NumRspSources),
       .flit_t   (rsp_flit_t)
@@ -189,34 +262,41 @@ module cmg_slice #(
       .flit_o (rsp_o)
   );
 
-  // error records, dropped and counted when the queue is full
-  logic                err_room;
-  logic [ErrDropW-1:0] err_dropped_q;
+  // events, each unit driving only its own fields
+  cmg_slice_event_t event_any;
+  cmg_slice_event_t event_q;
 
-  // a record that meets a full queue is dropped and counted, never held
-  cmg_fifo #(
-      .Depth (ErrDepth),
-      .data_t(cmg_err_rec_t)
-  ) u_err_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (qlock_err_valid && err_room),
-      .in_ready_o (err_room),
-      .in_data_i  (qlock_err),
-      .out_valid_o(err_valid_o),
-      .out_ready_i(err_ready_i),
-      .out_data_o (err_o),
-      .count_o    ()
-  );
+  always_comb begin
+    event_any = '0;
+    for (int unsigned unit = 0; unit < NumUnits; unit++) begin
+      event_any = event_any | unit_event[unit];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_dropped_q <= '0;
-    end else if (qlock_err_valid && !err_room && err_dropped_q != '1) begin
-      err_dropped_q <= err_dropped_q + 1'b1;
+      event_q <= '0;
+    end else begin
+      event_q <= event_any;
     end
   end
+
+  assign event_o = event_q;
+
+  // error records
+  cmg_slice_errors #(
+      .NumSources(NumErrSources),
+      .Depth     (ErrDepth)
+  ) u_errors (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .err_valid_i(err_source_valid),
+      .err_i      (err_source),
+      .err_valid_o(err_valid_o),
+      .err_ready_i(err_ready_i),
+      .err_o      (err_o),
+      .drop_o     (err_drop_o)
+  );
 
   // assertions
 `ifndef SYNTHESIS
@@ -229,8 +309,17 @@ module cmg_slice #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i |-> target != '0)
   else $error("request has no unit queue");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done_o |-> !qlock_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !init_done_o |-> !unit_ready[QueueQlock])
   else $error("queue-lock request taken before the sweep ended");
+
+  for (genvar unit = 0; unit < NumUnits; unit++) begin : gen_event_checks
+    for (genvar other = unit + 1; other < NumUnits; other++) begin : gen_pair
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          (unit_event[unit] & unit_event[other]) == '0)
+      else $error("units %0d and %0d drove one event field", unit, other);
+    end
+  end
 `endif
 
 endmodule

@@ -21,21 +21,10 @@ module cmg_slice_local #(
   localparam int unsigned OutDepth = 2;
   localparam int unsigned PurgeCountW = 4;
 
-  typedef enum logic [1:0] {
-    ActDrop,
-    ActUnsupported,
-    ActPurge
-  } action_e;
+  // every request type but PURGE has a unit, so anything else is dropped
+  logic purge;
 
-  action_e action;
-
-  always_comb begin
-    unique case (req_i.hdr.mtype)
-      MsgAmo, MsgWait, MsgRangeBegin, MsgBarrier: action = ActUnsupported;
-      MsgPurge: action = ActPurge;
-      default: action = ActDrop;
-    endcase
-  end
+  assign purge = req_i.hdr.mtype == MsgPurge;
 
   // purge completions per unit, matched in order
   logic [PurgeCountW-1:0] passed_q     [NumUnits];
@@ -68,22 +57,15 @@ module cmg_slice_local #(
   rsp_flit_t answer;
   cmg_rsp_t  payload;
 
-  always_comb begin
-    unique case (action)
-      ActUnsupported: req_ready_o = out_ready;
-      ActPurge: req_ready_o = out_ready && all_passed;
-      default: req_ready_o = 1'b1;
-    endcase
-  end
-
-  assign push = req_valid_i && req_ready_o && action != ActDrop;
-  assign purge_finish = req_valid_i && req_ready_o && action == ActPurge;
+  assign req_ready_o  = !purge || out_ready && all_passed;
+  assign push         = req_valid_i && req_ready_o && purge;
+  assign purge_finish = push;
 
   always_comb begin
     payload = '0;
-    payload.status = action == ActPurge ? StOk : StUnsupported;
+    payload.status = StOk;
     answer = '0;
-    answer.hdr.mtype = action == ActPurge ? MsgPurgeDone : MsgErrRsp;
+    answer.hdr.mtype = MsgPurgeDone;
     answer.hdr.dst = cmg_tile_node(Cfg, req_i.hdr.src);
     answer.hdr.src = cmg_node_tile(Cfg, node_i);
     answer.hdr.tag = req_i.hdr.tag;

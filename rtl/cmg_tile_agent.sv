@@ -34,7 +34,12 @@ module cmg_tile_agent
     input  fwd_flit_t fwd_i,
     input  logic      rsp_in_valid_i,
     output logic      rsp_in_ready_o,
-    input  rsp_flit_t rsp_in_i
+    input  rsp_flit_t rsp_in_i,
+
+    // lease records to the error log
+    output logic         err_valid_o,
+    input  logic         err_ready_i,
+    output cmg_err_rec_t err_o
 );
 
   logic           reg_wr_valid;
@@ -136,7 +141,10 @@ module cmg_tile_agent
       .fwd_i             (fwd_i),
       .rsp_in_valid_i    (rsp_in_valid_i),
       .rsp_in_ready_o    (rsp_in_ready_o),
-      .rsp_in_i          (rsp_in_i)
+      .rsp_in_i          (rsp_in_i),
+      .err_valid_o       (err_valid_o),
+      .err_ready_i       (err_ready_i),
+      .err_o             (err_o)
   );
 
 endmodule

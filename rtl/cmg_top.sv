@@ -59,13 +59,19 @@ module cmg_top #(
 
   // registers and error log
   cmg_csr_cfg_t           csr_cfg;
-  logic                   csr_doorbell[ NumTiles];
+  logic                   csr_doorbell  [ NumTiles];
   logic                   csr_err_irq;
-  cmg_slice_event_t       slice_event [NumSlices];
-  logic                   slice_init  [NumSlices];
-  logic                   err_valid   [NumSlices];
-  logic                   err_ready   [NumSlices];
-  cmg_err_rec_t           err_rec     [NumSlices];
+  cmg_slice_event_t       slice_event   [NumSlices];
+  logic                   slice_init    [NumSlices];
+  logic                   slice_mem_init[NumSlices];
+  logic                   slice_ecc_used[NumSlices];
+  logic                   err_valid     [NumSlices];
+  logic                   err_ready     [NumSlices];
+  cmg_err_rec_t           err_rec       [NumSlices];
+  logic [1:0]             err_drop      [NumSlices];
+  logic                   tile_err_valid[ NumTiles];
+  logic                   tile_err_ready[ NumTiles];
+  cmg_err_rec_t           tile_err_rec  [ NumTiles];
   logic                   log_valid;
   logic                   log_pop;
   cmg_err_rec_t           log_head;
@@ -85,6 +91,8 @@ module cmg_top #(
       .doorbell_o(csr_doorbell),
       .slice_event_i(slice_event),
       .init_done_i(slice_init),
+      .mem_init_done_i(slice_mem_init),
+      .ecc_used_i(slice_ecc_used),
       .log_valid_i(log_valid),
       .log_pop_o(log_pop),
       .log_i(log_head),
@@ -101,6 +109,10 @@ module cmg_top #(
       .err_valid_i(err_valid),
       .err_ready_o(err_ready),
       .err_i(err_rec),
+      .slice_drop_i(err_drop),
+      .tile_err_valid_i(tile_err_valid),
+      .tile_err_ready_o(tile_err_ready),
+      .tile_err_i(tile_err_rec),
       .log_valid_o(log_valid),
       .log_pop_i(log_pop),
       .log_o(log_head),
@@ -187,12 +199,12 @@ module cmg_top #(
     logic tile_rst_sync;
     logic tile_clear;
 
-    // The synchronizer resets to "not in tile reset", so a subsystem reset
-    // alone does not start a tile recovery sequence. A tile reset held across
-    // rst_ni is seen two cycles after rst_ni ends.
+    // The synchronizer resets to "in tile reset", so the tile port stays closed
+    // until the synchronized tile_rst_ni is known to be high. The recovery unit
+    // starts no sequence for a tile reset that is active as rst_ni ends.
     cmg_sync #(
         .Stages(Cfg.reset_sync_stages),
-        .ResetValue(1'b1)
+        .ResetValue(1'b0)
     ) u_tile_rst_sync (
         .clk_i(clk_i),
         .rst_ni(rst_n),
@@ -273,7 +285,10 @@ module cmg_top #(
         .fwd_i(agent_fwd),
         .rsp_in_valid_i(agent_rsp_in_valid),
         .rsp_in_ready_o(agent_rsp_in_ready),
-        .rsp_in_i(agent_rsp_in)
+        .rsp_in_i(agent_rsp_in),
+        .err_valid_o(tile_err_valid[n]),
+        .err_ready_i(tile_err_ready[n]),
+        .err_o(tile_err_rec[n])
     );
 
     cmg_noc_ni #(
@@ -335,9 +350,12 @@ module cmg_top #(
           .rsp_o(slice_rsp),
           .event_o(slice_event[SliceIndex]),
           .init_done_o(slice_init[SliceIndex]),
+          .mem_init_done_o(slice_mem_init[SliceIndex]),
+          .ecc_used_o(slice_ecc_used[SliceIndex]),
           .err_valid_o(err_valid[SliceIndex]),
           .err_ready_i(err_ready[SliceIndex]),
-          .err_o(err_rec[SliceIndex])
+          .err_o(err_rec[SliceIndex]),
+          .err_drop_o(err_drop[SliceIndex])
       );
     end else begin : gen_no_slice
       assign slice_req_ready = 1'b0;

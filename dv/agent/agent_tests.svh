@@ -816,6 +816,394 @@ task automatic test_bursts();
 endtask
 `endif
 
+// answer to a WAIT, with the wake-one flag and the waking AMO's word in its data
+function automatic cmg_rsp_flit_t wait_answer(int tag, bit wake_one, logic [SyncAddrW-1:0] addr,
+                                              bit size64);
+  cmg_rsp_flit_t flit;
+  cmg_rsp_t body;
+  cmg_wake_info_t info;
+  info.sync_addr = addr;
+  info.size64 = size64;
+  flit = rsp_msg(MsgWaitRsp, slice_tile(int'(addr >> SliceSyncAddrW)), tile_node(tile_id), tag,
+                 StOk, 1'b0, 1'b0, DataW'(info));
+  body = cmg_rsp_t'(flit.payload);
+  body.wake_one = wake_one;
+  flit.payload = body;
+  return flit;
+endfunction
+
+task automatic wait_purges_sent();
+  while (rec_purges_left != 0) begin
+    @(posedge clk);
+  end
+endtask
+
+task automatic send_purge_dones();
+  for (int s = 0; s < NumSlices; s++) begin
+    send_rsp(rsp_msg(MsgPurgeDone, slice_tile(s), tile_node(tile_id), 0, StOk, 1'b0, 1'b0, '0),
+             1 + s);
+  end
+endtask
+
+// wake-one answers to windows dropped by a tile reset go back to their home
+task automatic test_wake_return();
+  logic [SyncAddrW-1:0] addr[4];
+  int tags[4];
+  manual_network();
+  set_operands();
+  addr = '{17'h0010, 17'(SliceSyncBytes) | 17'h0024, 17'h0108, 17'(SliceSyncBytes) | 17'h3ff8};
+  addr[1] = NumSlices > 1 ? addr[1] : 17'h0024;
+  addr[3] = NumSlices > 1 ? addr[3] : 17'h3ff8;
+  for (int w = 0; w < 4; w++) begin
+    wr(w, WinWaitAddr, 64'(addr[w]) | (64'(w % 2 == 0) << CmdSizeBit));
+    tags[w] = int'({mgen, WindowW'(w)});
+  end
+  settle(200);
+
+  // a wake-one for a live window completes it
+  wr(4, WinWaitAddr, 64'h20);
+  step(4);
+  send_rsp(wait_answer(int'({mgen, WindowW'(4)}), 1'b1, 17'h20, 1'b0), 2);
+  settle(200);
+  check_status(4, StOk);
+
+  tile_reset(2);
+  wait_purges_sent();
+  // returns queue up behind a blocked request output
+  req_block = 1;
+  send_rsp(wait_answer(tags[0], 1'b1, addr[0], 1'b1), 1);
+  send_rsp(wait_answer(tags[1], 1'b1, addr[1], 1'b0), 1);
+  send_rsp(wait_answer(tags[2], 1'b0, addr[2], 1'b1), 2);
+  send_rsp(rsp_msg(MsgErrRsp, slice_tile(0), tile_node(tile_id), tags[3], StUnsupported, 1'b0,
+                   1'b0, '0), 2);
+  send_rsp(wait_answer(tags[3], 1'b1, addr[3], 1'b0), 3);
+  step(10);
+  send_purge_dones();
+  if (hits("wake_one_returned") != 3) begin
+    fail("the model did not owe three WAKE_RETURN requests");
+  end
+  // a launch once the port opens leaves behind every return
+  while (!`CORE.enable_o) begin
+    @(posedge clk);
+  end
+  wr(7, WinAmo, 64'h10 | (64'd2 << CmdAmoOpLsb) | (64'd1 << CmdSizeBit));
+  step(5);
+  req_block = 0;
+  step(10);
+  send_rsp(rsp_msg(MsgAmoRsp, slice_tile(0), tile_node(tile_id), int'({mgen, WindowW'(7)}), StOk,
+                   1'b0, 1'b0, 64'h5), 2);
+  settle(400);
+  if (hits("wake_return") != 3) begin
+    fail("three wake-one answers to dropped windows gave other than three WAKE_RETURN requests");
+  end
+  for (int w = 0; w < 5; w++) begin
+    check_status(w, StIdle);
+  end
+endtask
+
+// an answer from before the reset still dropped after the generation has wrapped
+task automatic test_generation_bound();
+  logic [TagW-1:0] amo_tag;
+  logic [TagW-1:0] wait_tag;
+  manual_network();
+  set_operands();
+  wr(5, WinAmo, 64'h10 | (64'd2 << CmdAmoOpLsb) | (64'd1 << CmdSizeBit));
+  wr(6, WinWaitAddr, 64'h40);
+  settle(200);
+  amo_tag  = {mgen, WindowW'(5)};
+  wait_tag = {mgen, WindowW'(6)};
+  // sixteen resets in one recovery bring the generation back to its old value
+  tile_reset(2);
+  wait_purges_sent();
+  for (int i = 1; i < 16; i++) begin
+    step($urandom_range(4, 1));
+    tile_reset($urandom_range(2, 1));
+  end
+  step(5);
+  if (mgen != amo_tag[TagW-1-:GenW]) begin
+    fail("test bug: generation not wrapped");
+  end
+  send_rsp(rsp_msg(MsgAmoRsp, slice_tile(0), tile_node(tile_id), int'(amo_tag), StOk, 1'b1, 1'b0,
+                   64'hdead_beef), 1);
+  send_rsp(wait_answer(int'(wait_tag), 1'b1, 17'h40, 1'b0), 2);
+  step(10);
+  send_purge_dones();
+  settle(400);
+  if (hits("wake_return") != 1 || hits("reset_during_recovery") != 15) begin
+    fail("stale answers across sixteen resets not handled as one recovery");
+  end
+  check_status(5, StIdle);
+  check_status(6, StIdle);
+  // the port works again in the wrapped generation
+  wr(5, WinAmo, 64'h10 | (64'd2 << CmdAmoOpLsb) | (64'd1 << CmdSizeBit));
+  step(4);
+  send_rsp(rsp_msg(MsgAmoRsp, slice_tile(0), tile_node(tile_id), int'({mgen, WindowW'(5)}), StOk,
+                   1'b0, 1'b0, 64'h77), 2);
+  settle(200);
+  check_status(5, StOk);
+endtask
+
+// tile resets while the recovery sequence of an earlier one runs
+task automatic test_reset_in_recovery();
+  int held;
+  int waiting;
+  manual_network();
+  acquire(0, LockA, held);
+  send_grant(held, 1'b0, 1'b0, 1);
+  acquire(1, LockB, waiting);
+  settle(200);
+  // the release is held up, so the second reset lands while the sequence drains
+  req_block = 1;
+  tile_reset(2);
+  step(3);
+  tile_reset(1);
+  step(6);
+  req_block = 0;
+  wait_purges_sent();
+  // and a third while PURGE_DONE is awaited
+  tile_reset(3);
+  step(10);
+  send_lock_rsp(MsgRelDone, held, 1);
+  send_purge_dones();
+  step(30);
+  if (!`CORE.enable_o) begin
+    fail("port closed after every PURGE_DONE arrived");
+  end
+  send_grant(waiting, 1'b0, 1'b0, 2);
+  settle(400);
+  foreach (mreg[i]) begin
+    if (mreg[i].st == MReleasing && mreg[i].rel_seen && !mreg[i].passing) begin
+      send_lock_rsp(MsgRelDone, i, 1);
+    end
+  end
+  settle(400);
+  if (hits("reset_during_recovery") != 2) begin
+    fail("resets during the recovery sequence not seen");
+  end
+endtask
+
+// a tile reset at every distance from the end of a NACK backoff
+task automatic test_backoff_reset();
+  manual_network();
+  auto_purge = 1;
+  csr.nack_backoff = 16'd12;
+  for (int offset = 0; offset < 24; offset++) begin
+    int index;
+    acquire(offset % 8, LockA + 40'(offset * 8), index);
+    send_lock_rsp(MsgNack, index, 1);
+    step(2 + offset);
+    tile_reset(1 + offset % 3);
+    settle(600);
+    foreach (mreg[i]) begin
+      if (mreg[i].st == MAbandoned) begin
+        send_lock_rsp(MsgNack, i, 1);
+      end
+    end
+    settle(600);
+  end
+  csr.nack_backoff = NackBackoffReset;
+endtask
+
+// rst_ni with tile_rst_ni held low across its end keeps the port closed
+task automatic test_reset_over_rst();
+  int index;
+  int hold;
+  manual_network();
+  auto_purge = 1;
+  acquire(0, LockA, index);
+  send_grant(index, 1'b0, 1'b0, 1);
+  settle(200);
+  for (int round = 0; round < 3; round++) begin
+    hold = round == 0 ? 1 : $urandom_range(12, 3);
+    @(negedge clk);
+    clear = 1'b1;
+    rst_n = 1'b0;
+    model_reset();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    // an access presented in the first cycle after rst_ni waits for the port
+    fork
+      wr_expect(1, WinLockAcq, DataW'(LockB), 0);
+    join_none
+    for (int c = 0; c < hold; c++) begin
+      @(posedge clk);
+      #0;
+      if (`CORE.enable_o || `CORE.reg_wr_ready_o || `CORE.reg_rd_ready_o) begin
+        fail("port open while the tile reset held across rst_ni is still low");
+      end
+`ifdef AGENT_TILE
+      if (axi_rsp.aw_ready || axi_rsp.w_ready || axi_rsp.ar_ready) begin
+        fail("AXI READY high while the tile reset held across rst_ni is still low");
+      end
+`endif
+    end
+    @(negedge clk);
+    clear = 1'b0;
+    while (mwin[1].st != WPending) begin
+      @(posedge clk);
+    end
+    if (rec_active || hits("purge") != 0) begin
+      fail("a tile reset held across rst_ni started a recovery sequence");
+    end
+    while (mwin[1].next < 0) begin
+      @(posedge clk);
+    end
+    send_grant(mwin[1].next, 1'b0, 1'b0, 1);
+    settle(200);
+    check_status(1, StOk, 0, 1);
+    wr(1, WinLockRel, 0);
+    step(3);
+    send_lock_rsp(MsgRelDone, mwin[1].next, 1);
+    settle(200);
+  end
+endtask
+
+// lease expiry of a held lock and a held range group: record, interrupt, still held
+task automatic test_lease();
+  int lock_index;
+  int early_index;
+  int limit;
+  longint lock_start;
+  longint range_start;
+  longint first;
+  longint change_at;
+  bit err;
+  cmg_err_rec_t want_lock;
+  cmg_err_rec_t want_range;
+  manual_network();
+  err_stall_percent = 40;
+  limit = 300 + $urandom_range(200, 0);
+  csr.lease_limit = 32'(limit);
+  step(3);
+  bus_write(PageIrqEnable, 64'(1 << IrqLease), err);
+
+  acquire(0, LockA, lock_index);
+  send_grant(lock_index, 1'b0, 1'b0, 2);
+  while (mwin[0].st != WHoldLock) begin
+    @(posedge clk);
+  end
+  lock_start = cyc;
+
+  wr(1, WinArg0, 64'h40);
+  wr(1, WinRangeAdd, 64'h2000 | (64'd5 << CmdDomainLsb));
+  wr(1, WinRangeBegin, 0);
+  step(3);
+  send_rsp(rsp_msg(MsgRangeRsp, slice_tile(1), tile_node(tile_id), int'({mgen, WindowW'(1)}), StOk,
+                   1'b0, 1'b0, '0), 2);
+  while (mwin[1].st != WHoldRange) begin
+    @(posedge clk);
+  end
+  range_start = cyc;
+
+  // a lock released inside its lease gives no record
+  acquire(2, LockB, early_index);
+  send_grant(early_index, 1'b0, 1'b0, 1);
+  settle(200);
+  step(limit / 2);
+  wr(2, WinLockRel, 0);
+  step(3);
+  send_lock_rsp(MsgRelDone, early_index, 1);
+
+  wait_cycle(range_start + limit + limit / 16 + 200);
+  want_lock = '0;
+  want_lock.code = ErrLeaseExpired;
+  want_lock.tile = tile_id;
+  want_lock.slice = SliceIdW'(lock_slice(LockA));
+  want_lock.addr = LockA;
+  want_range = '0;
+  want_range.code = ErrLeaseExpired;
+  want_range.tile = tile_id;
+  want_range.slice = SliceIdW'(5 / DomainsPerSlice);
+  want_range.addr = LockAddrW'((1 << 8) | 5);
+  if (lease_records.size() != 2) begin
+    fail($sformatf("%0d lease records, the test expects 2", lease_records.size()));
+  end
+  foreach (lease_records[i]) begin
+    longint start;
+    if (lease_records[i] == want_lock) begin
+      start = lock_start;
+    end else if (lease_records[i] == want_range) begin
+      start = range_start;
+    end else begin
+      fail($sformatf("lease record %0h matches no hold", lease_records[i]));
+    end
+    if (lease_record_at[i] < start + limit - 2) begin
+      fail("lease record before the lease ran out");
+    end
+  end
+  if (lease_records[0] == lease_records[1]) begin
+    fail("two records for one hold");
+  end
+  first = lock_start < range_start ? lock_start : range_start;
+  if (irq_rises.size() != 1 || irq_rises[0] < first + limit - 2 ||
+      irq_rises[0] > first + limit + limit / 16 + 24) begin
+    fail($sformatf("lease interrupt at %0d, expected from %0d to %0d",
+                   irq_rises.size() != 0 ? irq_rises[0] : -1, first + limit,
+                   first + limit + limit / 16 + 24));
+  end
+  mirq_status[IrqLease] = 1'b1;
+  hit("lease_expired");
+
+  // nothing else changes: both windows still hold, and a successor still waits
+  check_status(0, StOk, 0, 1);
+  check_status(1, StOk, 0, 1);
+  send_fwd(lock_index, 9, 4, 1);
+  step(limit);
+  check_status(0, StOk, 0, 1);
+  if (lease_records.size() != 2) begin
+    fail("a lease expired twice");
+  end
+  bus_write(PageIrqStatus, 64'(1 << IrqLease), err);
+  step(3);
+  if (irq) begin
+    fail("lease interrupt stays after its clear");
+  end
+  wr(0, WinLockRel, 0);
+  wr(1, WinRangeEnd, 0);
+  settle(400);
+
+  // a new LEASE_LIMIT restarts a running lease
+  lease_records.delete();
+  lease_record_at.delete();
+  irq_rises.delete();
+  acquire(3, LockC, lock_index);
+  send_grant(lock_index, 1'b1, 1'b0, 1);
+  while (mwin[3].st != WHoldLock) begin
+    @(posedge clk);
+  end
+  step(limit * 3 / 4);
+  @(negedge clk);
+  limit = limit + 100;
+  csr.lease_limit = 32'(limit);
+  change_at = cyc;
+  wait_cycle(change_at + limit + limit / 16 + 200);
+  if (irq_rises.size() != 1 || irq_rises[0] < change_at + limit - 2 ||
+      irq_rises[0] > change_at + limit + limit / 16 + 24) begin
+    fail("a restarted lease did not expire within its bounds");
+  end
+  mirq_status[IrqLease] = 1'b1;
+  if (lease_records.size() != 1 || lease_records[0].addr != LockC) begin
+    fail("restarted lease gave no single record");
+  end
+  wr(3, WinLockRel, 1);
+  settle(400);
+
+  // LEASE_LIMIT 0 turns leases off
+  csr.lease_limit = '0;
+  lease_records.delete();
+  acquire(4, LockA, lock_index);
+  send_grant(lock_index, 1'b0, 1'b0, 1);
+  step(4 * limit);
+  if (lease_records.size() != 0) begin
+    fail("lease record with LEASE_LIMIT 0");
+  end
+  wr(4, WinLockRel, 0);
+  step(3);
+  send_lock_rsp(MsgRelDone, lock_index, 1);
+  settle(400);
+  err_stall_percent = 0;
+endtask
+
 // random traffic with resets
 task automatic test_random(int operations);
   logic [LockAddrW-1:0] locks[6];
@@ -839,8 +1227,22 @@ task automatic test_random(int operations);
           backoff = 1;
         end
       end
-      if (!rec_active && !backoff && !read_busy) begin
+      if (backoff) begin
+        hit("random_reset_in_backoff");
+      end
+      if (rec_active) begin
+        hit("random_reset_in_recovery");
+      end
+      if (!read_busy) begin
         tile_reset($urandom_range(5, 1));
+        // a second reset while the first one's recovery still runs
+        if ($urandom_range(2, 0) == 0) begin
+          step($urandom_range(12, 0));
+          if (rec_active) begin
+            hit("random_reset_in_recovery");
+          end
+          tile_reset($urandom_range(3, 1));
+        end
         set_operands();
       end
     end else if (pick < 4) begin
@@ -1009,6 +1411,27 @@ task automatic run_test(string name);
       test_window_ops();
       require_cover("launch_refused_WHoldRange range_held range_abort window_rsp_MsgErrRsp window_rsp_MsgRangeRsp");
     end
+    "wake_return": begin
+      test_wake_return();
+      require_cover("wake_one_returned wake_return answer_dropped_in_recovery");
+    end
+    "generation_bound": begin
+      test_generation_bound();
+      require_cover("reset_during_recovery wake_return");
+    end
+    "reset_in_recovery": begin
+      test_reset_in_recovery();
+      require_cover("reset_during_recovery next_abandoned_to_releasing recovery_done");
+    end
+    "backoff_reset": begin
+      test_backoff_reset();
+      require_cover("next_backoff_to_free backoff_resend_crossed_reset");
+    end
+    "reset_over_rst": test_reset_over_rst();
+    "lease": begin
+      test_lease();
+      require_cover("lease_expired");
+    end
     "irq_wait": begin
       test_irq_wait();
       require_cover("wait_read_irq_release");
@@ -1020,7 +1443,10 @@ task automatic run_test(string name);
 `ifdef AGENT_TILE
     "bursts": test_bursts();
 `endif
-    "random": test_random(3000);
+    "random": begin
+      test_random(3000);
+      require_cover("random_reset_in_recovery random_reset_in_backoff");
+    end
     "random_long": test_random(12000);
     default: fail($sformatf("no test named %s", name));
   endcase

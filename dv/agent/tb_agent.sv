@@ -44,6 +44,9 @@ module tb_agent;
   logic rsp_in_ready;
   cmg_rsp_flit_t rsp_in_flit;
   logic irq;
+  logic err_valid;
+  logic err_ready;
+  cmg_err_rec_t err_rec;
 
 `ifdef AGENT_TILE
   cmg_axi_req_t axi_req;
@@ -106,7 +109,10 @@ module tb_agent;
       .fwd_i          (fwd_flit),
       .rsp_in_valid_i (rsp_in_valid),
       .rsp_in_ready_o (rsp_in_ready),
-      .rsp_in_i       (rsp_in_flit)
+      .rsp_in_i       (rsp_in_flit),
+      .err_valid_o    (err_valid),
+      .err_ready_i    (err_ready),
+      .err_o          (err_rec)
   );
 `else
   logic reg_wr_valid;
@@ -158,7 +164,10 @@ module tb_agent;
       .fwd_i             (fwd_flit),
       .rsp_in_valid_i    (rsp_in_valid),
       .rsp_in_ready_o    (rsp_in_ready),
-      .rsp_in_i          (rsp_in_flit)
+      .rsp_in_i          (rsp_in_flit),
+      .err_valid_o       (err_valid),
+      .err_ready_i       (err_ready),
+      .err_o             (err_rec)
   );
 `endif
 
@@ -347,6 +356,7 @@ module tb_agent;
 
   int req_stall_percent = 0;
   int rsp_stall_percent = 0;
+  int err_stall_percent = 0;
   bit req_block = 1'b0;
 
   always @(negedge clk) begin
@@ -369,6 +379,7 @@ module tb_agent;
     end
     req_ready <= !req_block && ($urandom_range(99, 0) >= req_stall_percent);
     rsp_out_ready <= $urandom_range(99, 0) >= rsp_stall_percent;
+    err_ready <= $urandom_range(99, 0) >= err_stall_percent;
   end
 
   // ---------------------------------------------------------------------------
@@ -445,7 +456,8 @@ module tb_agent;
     XRel,
     XGrant,
     XStat,
-    XPurge
+    XPurge,
+    XWake
   } xkind_e;
 
   typedef struct {
@@ -1193,6 +1205,9 @@ module tb_agent;
             mwin[unresolved[u].window].next = index;
           end
           unresolved.delete(u);
+        end else if (item.optional && mreg[index].st == MFree) begin
+          mreg[index].st = MAbandoned;
+          hit("backoff_resend_crossed_reset");
         end else begin
           if (mreg[index].st != MBackoff) begin
             fail($sformatf("ACQ resend from NEXT %0d outside backoff", index));
@@ -1217,6 +1232,11 @@ module tb_agent;
             fail("PURGE sent before the recovery REL of a held lock");
           end
         end
+        for (int k = pool.size() - 1; k >= 0; k--) begin
+          if (pool[k].kind == XResend && pool[k].optional) begin
+            pool.delete(k);
+          end
+        end
         rec_purges_left--;
         rec_done_left++;
         if (auto_purge) begin
@@ -1238,6 +1258,7 @@ module tb_agent;
         hit("purge");
       end
       MsgStat: hit("stat");
+      MsgWakeReturn: hit("wake_return");
       MsgAmo, MsgWait, MsgRangeBegin, MsgBarrier: plan_window(flit);
       default: ;
     endcase
@@ -1434,8 +1455,29 @@ module tb_agent;
     begin
       int w;
       w = int'(flit.hdr.tag[WindowW-1:0]);
-      if (flit.hdr.tag[TagW-1-:GenW] != mgen) begin
-        hit("old_generation_dropped");
+      if (flit.hdr.tag[TagW-1-:GenW] != mgen || rec_active) begin
+        hit_either(rec_active, "answer_dropped_in_recovery", "old_generation_dropped");
+        if (flit.hdr.mtype == MsgWaitRsp && body.wake_one) begin
+          expect_t item;
+          cmg_wake_info_t info;
+          cmg_amo_req_t view;
+          info = cmg_wake_info_t'(body.data[$bits(cmg_wake_info_t)-1:0]);
+          view = '0;
+          view.sync_addr = info.sync_addr;
+          view.size64 = info.size64;
+          view.op = AmoLoad;
+          view.wake = WakeOne;
+          item = new_expect(XWake, -1);
+          item.req = '0;
+          item.req.hdr.mtype = MsgWakeReturn;
+          item.req.hdr.dst = Cfg.slice_node[int'(info.sync_addr >> SliceSyncAddrW)];
+          item.req.hdr.src = tile_id;
+          item.req.hdr.tag = flit.hdr.tag;
+          item.req.payload = view;
+          item.ordered = 1;
+          expect_msg(item);
+          hit("wake_one_returned");
+        end
         return;
       end
       if (mwin[w].st != WPending) begin
@@ -1488,10 +1530,13 @@ module tb_agent;
           hit("next_waiting_to_abandoned");
         end
         MBackoff: begin
+          // the resend may already be on its way, which leaves the register
+          // ABANDONED instead; it can only leave ahead of the PURGE
           mreg[i].st = MFree;
           for (int k = pool.size() - 1; k >= 0; k--) begin
             if (pool[k].kind == XResend && pool[k].index == i) begin
-              pool.delete(k);
+              pool[k].optional = 1;
+              pool[k].deadline = -1;
             end
           end
           hit("next_backoff_to_free");
@@ -1501,6 +1546,11 @@ module tb_agent;
     end
     foreach (unresolved[u]) begin
       unresolved[u].abandoned = 1;
+    end
+    // a reset while the port is still closed extends the running sequence
+    if (rec_active && !`CORE.enable_o) begin
+      hit("reset_during_recovery");
+      return;
     end
     rec_active = 1;
     rec_started_at = cyc;
@@ -1519,6 +1569,15 @@ module tb_agent;
     end
   endfunction
 
+  function automatic bit wake_owed();
+    foreach (pool[i]) begin
+      if (pool[i].kind == XWake) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   function automatic bit recovery_open();
     return rec_active && (rec_purges_left != 0 || rec_done_left != 0 || clear);
   endfunction
@@ -1533,7 +1592,7 @@ module tb_agent;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      clear_q <= 1'b0;
+      clear_q <= clear;
     end else begin
       clear_q <= clear;
 
@@ -1686,6 +1745,10 @@ module tb_agent;
         if (rec_complete_at < 0) begin
           rec_complete_at = cyc;
         end
+        // the port also waits until every WAKE_RETURN has left the agent
+        if (wake_owed()) begin
+          rec_complete_at = cyc;
+        end
         if (`CORE.enable_o) begin
           rec_active = 0;
           hit("recovery_done");
@@ -1733,6 +1796,30 @@ module tb_agent;
     end
   end
 `endif
+
+  // lease records and rises of the interrupt line
+  cmg_err_rec_t lease_records[$];
+  longint lease_record_at[$];
+  longint irq_rises[$];
+  logic irq_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= irq;
+      if (irq && !irq_q) begin
+        irq_rises.push_back(cyc);
+      end
+      if (err_valid && err_ready) begin
+        lease_records.push_back(err_rec);
+        lease_record_at.push_back(cyc);
+        if (verbose) begin
+          $display("%0d: lease record %0h", cyc, err_rec);
+        end
+      end
+    end
+  end
 
   // NEXT register transitions seen inside the agent
   int next_state_q[NumNext];

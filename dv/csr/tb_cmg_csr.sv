@@ -28,9 +28,15 @@ module tb_cmg_csr #(
   logic                   doorbell    [ NumTiles];
   cmg_slice_event_t       slice_event [NumSlices];
   logic                   init_done   [NumSlices];
+  logic                   mem_init_done[NumSlices];
+  logic                   ecc_used    [NumSlices];
   logic                   err_valid   [NumSlices];
   logic                   err_ready   [NumSlices];
   cmg_err_rec_t           err_rec     [NumSlices];
+  logic                   tile_err_valid[NumTiles];
+  logic                   tile_err_ready[NumTiles];
+  cmg_err_rec_t           tile_err_rec[NumTiles];
+  logic             [1:0] slice_drop  [NumSlices];
   logic                   log_valid;
   logic                   log_pop;
   cmg_err_rec_t           log_head;
@@ -62,6 +68,8 @@ module tb_cmg_csr #(
       .doorbell_o(doorbell),
       .slice_event_i(slice_event),
       .init_done_i(init_done),
+      .mem_init_done_i(mem_init_done),
+      .ecc_used_i(ecc_used),
       .log_valid_i(log_valid),
       .log_pop_o(log_pop),
       .log_i(log_head),
@@ -79,6 +87,10 @@ module tb_cmg_csr #(
       .err_valid_i(err_valid),
       .err_ready_o(err_ready),
       .err_i(err_rec),
+      .tile_err_valid_i(tile_err_valid),
+      .tile_err_ready_o(tile_err_ready),
+      .tile_err_i(tile_err_rec),
+      .slice_drop_i(slice_drop),
       .log_valid_o(log_valid),
       .log_pop_i(log_pop),
       .log_o(log_head),
@@ -97,6 +109,7 @@ module tb_cmg_csr #(
   logic [31:0] model_ecc_ctrl;
   logic [31:0] model_count[NumSlices][6];
   logic [63:0] model_sum[NumSlices];
+  logic [31:0] model_snap[NumSlices];
   logic [31:0] model_max[NumSlices];
   cmg_err_rec_t model_log[$];
   int unsigned model_dropped;
@@ -124,6 +137,7 @@ module tb_cmg_csr #(
         model_count[s][c] = '0;
       end
       model_sum[s] = '0;
+      model_snap[s] = '0;
       model_max[s] = '0;
     end
     model_log.delete();
@@ -177,9 +191,14 @@ module tb_cmg_csr #(
       return 32'(NumTiles) | (32'(Cfg.mesh_x) << 8) | (32'(Cfg.mesh_y) << 12)
           | (32'(NumSlices) << 16);
       12'h00C: begin
-        all_done = 1'b1;
-        for (int s = 0; s < NumSlices; s++) all_done &= init_done[s];
-        return {30'd0, 1'b1, all_done};
+        logic all_zeroed;
+        all_done   = 1'b1;
+        all_zeroed = 1'b1;
+        for (int s = 0; s < NumSlices; s++) begin
+          all_done &= init_done[s];
+          all_zeroed &= mem_init_done[s];
+        end
+        return {30'd0, all_zeroed, all_done};
       end
       12'h010: return model_lease;
       12'h014: return model_recovery;
@@ -198,7 +217,7 @@ module tb_cmg_csr #(
     case (address[5:0])
       6'h00, 6'h04, 6'h08, 6'h0C, 6'h10, 6'h14: return model_count[slice][address[5:2]];
       6'h18: return model_sum[slice][31:0];
-      6'h1C: return model_sum[slice][63:32];
+      6'h1C: return model_snap[slice];
       6'h20: return model_max[slice];
       default: return '0;
     endcase
@@ -220,6 +239,7 @@ module tb_cmg_csr #(
             if (data[s]) begin
               for (int c = 0; c < 6; c++) model_count[s][c] = '0;
               model_sum[s] = '0;
+              model_snap[s] = '0;
               model_max[s] = '0;
             end
           end
@@ -285,6 +305,9 @@ module tb_cmg_csr #(
     if (!write && !expected_error && rdata !== expected) begin
       fail($sformatf("read of 0x%03h returned 0x%08h, expected 0x%08h", address, rdata, expected));
     end
+    if (!write && !expected_error && address >= 12'h100 && address[5:0] == 6'h18) begin
+      model_snap[(address-12'h100)/12'h40] = model_sum[(address-12'h100)/12'h40][63:32];
+    end
     if (write && !expected_error) begin
       model_write(address, data, strobe);
     end
@@ -319,7 +342,13 @@ module tb_cmg_csr #(
   endfunction
 
   // stimulus on the slice side
+  localparam int unsigned HistoryDepth = 16;
+
   bit events_on;
+  logic [31:0] count_history[HistoryDepth][NumSlices][6];
+  int unsigned history_at;
+  bit [NumWaitSrcs-1:0] lane_on = '1;
+  int big_percent = 10;
   bit records_on;
   int unsigned records_left;
   int unsigned offered;
@@ -344,40 +373,70 @@ module tb_cmg_csr #(
         next.amo = $urandom_range(0, 1) == 0;
         next.wait_op = $urandom_range(0, 5) == 0;
         next.barrier = $urandom_range(0, 6) == 0;
-        next.wait_valid = $urandom_range(0, 2) == 0;
-        next.wait_cycles = $urandom_range(0, 9) == 0 ? $urandom : 32'($urandom_range(0, 300));
+        for (int l = 0; l < NumWaitSrcs; l++) begin
+          next.wait_valid[l] = lane_on[l] && $urandom_range(0, 2) == 0;
+          next.wait_cycles[l] = $urandom_range(0, 99) < big_percent ? $urandom :
+              32'($urandom_range(0, 300));
+        end
         if (next.acq && model_count[s][0] != '1) model_count[s][0]++;
         if (next.acq_contended && model_count[s][1] != '1) model_count[s][1]++;
         if (next.range_blocked && model_count[s][2] != '1) model_count[s][2]++;
         if (next.amo && model_count[s][3] != '1) model_count[s][3]++;
         if (next.wait_op && model_count[s][4] != '1) model_count[s][4]++;
         if (next.barrier && model_count[s][5] != '1) model_count[s][5]++;
-        if (next.wait_valid) begin
-          logic [64:0] sum;
-          sum = {1'b0, model_sum[s]} + 65'(next.wait_cycles);
-          model_sum[s] = sum[64] ? '1 : sum[63:0];
-          if (next.wait_cycles > model_max[s]) model_max[s] = next.wait_cycles;
+        begin
+          logic [65:0] sum;
+          sum = 66'(model_sum[s]);
+          for (int l = 0; l < NumWaitSrcs; l++) begin
+            if (next.wait_valid[l]) begin
+              sum += 66'(next.wait_cycles[l]);
+              if (next.wait_cycles[l] > model_max[s]) model_max[s] = next.wait_cycles[l];
+            end
+          end
+          model_sum[s] = sum[65:64] != 0 ? '1 : sum[63:0];
         end
       end
       slice_event[s] = next;
     end
+    for (int s = 0; s < NumSlices; s++) begin
+      for (int c = 0; c < 6; c++) count_history[history_at][s][c] = model_count[s][c];
+    end
+    history_at = (history_at + 1) % HistoryDepth;
   end
 
-  // error records; a record is taken on its handshake and dropped when the log is full
-  // handshakes are sampled at the falling edge, away from the flop updates
-  logic taken[NumSlices];
+  // error records from slices and tiles; a record is taken on its handshake and
+  // dropped when the log is full, with handshakes sampled at the falling edge
+  localparam int unsigned NumIn = NumSlices + NumTiles;
 
-  // The funnel order between slices is free, so the model takes it from the
+  logic in_valid[NumIn];
+  cmg_err_rec_t in_rec[NumIn];
+  logic in_ready[NumIn];
+  logic taken[NumIn];
+  bit tiles_on = 1'b1;
+
+  for (genvar i = 0; i < NumIn; i++) begin : gen_in
+    if (i < NumSlices) begin : gen_slice
+      assign err_valid[i] = in_valid[i];
+      assign err_rec[i] = in_rec[i];
+      assign in_ready[i] = err_ready[i];
+    end else begin : gen_tile
+      assign tile_err_valid[i-NumSlices] = in_valid[i];
+      assign tile_err_rec[i-NumSlices] = in_rec[i];
+      assign in_ready[i] = tile_err_ready[i-NumSlices];
+    end
+  end
+
+  // The funnel order between inputs is free, so the model takes it from the
   // funnel output and checks that every record is the oldest one pending from
-  // some slice.
+  // some input.
   logic pop_seen;
   logic staged;
   cmg_err_rec_t staged_record;
-  cmg_err_rec_t accepted[NumSlices][$];
+  cmg_err_rec_t accepted[NumIn][$];
 
   always @(negedge clk) begin
-    for (int s = 0; s < NumSlices; s++) begin
-      taken[s] = err_valid[s] && err_ready[s];
+    for (int i = 0; i < NumIn; i++) begin
+      taken[i] = in_valid[i] && in_ready[i];
     end
     pop_seen = apb_req.psel && apb_req.penable && apb_rsp.pready && apb_req.pwrite
         && apb_req.paddr == 12'h04C;
@@ -387,7 +446,7 @@ module tb_cmg_csr #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int s = 0; s < NumSlices; s++) accepted[s].delete();
+      for (int i = 0; i < NumIn; i++) accepted[i].delete();
     end else begin
       int unsigned size;
       logic popped;
@@ -397,36 +456,44 @@ module tb_cmg_csr #(
       if (popped) void'(model_log.pop_front());
       if (staged) begin
         matched = 1'b0;
-        for (int s = 0; s < NumSlices; s++) begin
-          if (!matched && accepted[s].size() > 0 && accepted[s][0] == staged_record) begin
+        for (int i = 0; i < NumIn; i++) begin
+          if (!matched && accepted[i].size() > 0 && accepted[i][0] == staged_record) begin
             matched = 1'b1;
-            void'(accepted[s].pop_front());
+            void'(accepted[i].pop_front());
           end
         end
-        if (!matched) fail("funnel passed a record no slice sent, or out of order");
+        if (!matched) fail("funnel passed a record no input sent, or out of order");
         if (size < LogDepth || popped) begin
           model_log.push_back(staged_record);
         end else if (model_dropped < 255) begin
           model_dropped++;
         end
       end
+      // records dropped at the slices count as well
       for (int s = 0; s < NumSlices; s++) begin
-        if (taken[s]) begin
-          accepted[s].push_back(err_rec[s]);
+        model_dropped = model_dropped + slice_drop[s] > 255 ? 255 : model_dropped + slice_drop[s];
+      end
+      for (int i = 0; i < NumIn; i++) begin
+        if (taken[i]) begin
+          accepted[i].push_back(in_rec[i]);
           records_left--;
         end
       end
     end
     #1;
-    offered = 0;
     for (int s = 0; s < NumSlices; s++) begin
-      if (err_valid[s] && !taken[s] && rst_n) offered++;
+      slice_drop[s] = records_on && rst_n && $urandom_range(0, 40) == 0 ? 2'($urandom_range(1, 3)) : 2'd0;
     end
-    for (int s = 0; s < NumSlices; s++) begin
-      if (!err_valid[s] || taken[s] || !rst_n) begin
-        err_valid[s] = records_on && records_left > offered && rst_n && $urandom_range(0, 2) == 0;
-        if (err_valid[s]) offered++;
-        err_rec[s] = cmg_err_rec_t'({$urandom, $urandom});
+    offered = 0;
+    for (int i = 0; i < NumIn; i++) begin
+      if (in_valid[i] && !taken[i] && rst_n) offered++;
+    end
+    for (int i = 0; i < NumIn; i++) begin
+      if (!in_valid[i] || taken[i] || !rst_n) begin
+        in_valid[i] = records_on && records_left > offered && rst_n &&
+            (i < NumSlices || tiles_on) && $urandom_range(0, i < NumSlices ? 2 : 12) == 0;
+        if (in_valid[i]) offered++;
+        in_rec[i] = cmg_err_rec_t'({$urandom, $urandom});
       end
     end
   end
@@ -447,8 +514,8 @@ module tb_cmg_csr #(
   endtask
 
   function automatic bit records_pending();
-    for (int s = 0; s < NumSlices; s++) begin
-      if (accepted[s].size() > 0) return 1'b1;
+    for (int i = 0; i < NumIn; i++) begin
+      if (accepted[i].size() > 0) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -514,6 +581,7 @@ module tb_cmg_csr #(
     // init status follows every slice
     for (int i = 0; i < 10; i++) begin
       for (int s = 0; s < NumSlices; s++) init_done[s] = $urandom_range(0, 3) != 0;
+      for (int s = 0; s < NumSlices; s++) mem_init_done[s] = $urandom_range(0, 3) != 0;
       repeat (3) @(posedge clk);
       #1;
       check_access(12'h00C, 1'b0, '0, '0);
@@ -532,7 +600,7 @@ module tb_cmg_csr #(
     for (int round = 0; round < 6; round++) begin
       events_on = 1'b1;
       repeat ($urandom_range(50, 400)) @(posedge clk);
-      quiet(4);
+      quiet(8);
       read_counters();
       if (round % 2 == 1) begin
         logic [31:0] clear;
@@ -548,18 +616,241 @@ module tb_cmg_csr #(
         dut.count_q[s][c] = 32'hFFFF_FFF0;
         model_count[s][c] = 32'hFFFF_FFF0;
       end
-      dut.wait_sum_q[s] = 64'hFFFF_FFFF_FFF0_0000;
       model_sum[s] = 64'hFFFF_FFFF_FFF0_0000;
     end
+    poke_value = 64'hFFFF_FFFF_FFF0_0000;
+    ->poke_sum;
+    #1;
     events_on = 1'b1;
     repeat (200) @(posedge clk);
-    quiet(4);
+    quiet(8);
     read_counters();
     for (int s = 0; s < NumSlices; s++) begin
       if (model_count[s][0] != '1 || model_sum[s] != '1) fail("saturation not reached");
     end
     check_access(12'h080, 1'b1, '1, 4'h1);
     read_counters();
+
+    // Clears under traffic. A clear may fall in any of the last cycles before
+    // its access ends, so the model accepts every one of them, and the six
+    // counters of one slice must agree on it.
+    lane_on = '0;
+    for (int round = 0; round < 8; round++) begin
+      logic [31:0] mask;
+      logic [31:0] candidates[8][NumSlices][6];
+      logic [31:0] rdata;
+      logic slverr;
+      events_on = 1'b1;
+      repeat ($urandom_range(20, 100)) @(posedge clk);
+      mask = $urandom;
+      apb_transfer(12'h080, 1'b1, mask, 4'h1, rdata, slverr);
+      if (slverr) fail("COUNTER_CLEAR answered PSLVERR");
+      for (int k = 0; k < 8; k++) begin
+        int unsigned at;
+        at = (history_at + HistoryDepth - 1 - k) % HistoryDepth;
+        for (int s = 0; s < NumSlices; s++) begin
+          for (int c = 0; c < 6; c++) candidates[k][s][c] = count_history[at][s][c];
+        end
+      end
+      repeat ($urandom_range(0, 60)) @(posedge clk);
+      quiet(8);
+      for (int s = 0; s < NumSlices; s++) begin
+        logic [31:0] seen[6];
+        bit found;
+        for (int c = 0; c < 6; c++) begin
+          apb_transfer(12'h100 + 12'(s * 12'h40) + 12'(4 * c), 1'b0, '0, '0, seen[c], slverr);
+          if (slverr) fail("counter read answered PSLVERR");
+        end
+        if (mask[s]) begin
+          found = 1'b0;
+          for (int k = 0; k < 8; k++) begin
+            bit agree;
+            agree = 1'b1;
+            for (int c = 0; c < 6; c++) begin
+              if (seen[c] != model_count[s][c] - candidates[k][s][c]) agree = 1'b0;
+            end
+            if (agree) found = 1'b1;
+          end
+          if (!found) begin
+            fail($sformatf("slice %0d counters after a clear under traffic match no clear cycle", s));
+          end
+          for (int c = 0; c < 6; c++) model_count[s][c] = seen[c];
+        end else begin
+          for (int c = 0; c < 6; c++) begin
+            if (seen[c] != model_count[s][c]) begin
+              fail($sformatf("slice %0d counter %0d changed by a clear of other slices", s, c));
+            end
+          end
+        end
+      end
+      read_counters();
+    end
+    lane_on = '1;
+  endtask
+
+  // presets the wait sums of every slice, which have no other way to reach
+  // their upper values in a short test
+  event poke_sum;
+  logic [63:0] poke_value;
+
+  for (genvar g = 0; g < NumSlices; g++) begin : gen_poke
+    always @(poke_sum) begin
+      dut.gen_slice[g].sum_lo_q = poke_value[31:0];
+      dut.gen_slice[g].sum_hi_q = poke_value[63:32];
+    end
+  end
+
+  // every lane alone, then all three in one cycle with the largest values
+  task automatic test_lanes();
+    for (int l = 0; l < NumWaitSrcs; l++) begin
+      lane_on = NumWaitSrcs'(1) << l;
+      events_on = 1'b1;
+      repeat ($urandom_range(50, 200)) @(posedge clk);
+      quiet(8);
+      read_counters();
+    end
+    lane_on = '1;
+    big_percent = 100;
+    events_on = 1'b1;
+    repeat (300) @(posedge clk);
+    quiet(8);
+    read_counters();
+    for (int s = 0; s < NumSlices; s++) begin
+      if (model_sum[s] < 64'h1_0000_0000) fail("lanes did not carry into the high half");
+    end
+  endtask
+
+  // WAIT_SUM_LO and WAIT_SUM_HI read apart under traffic give one value of the sum
+  logic [63:0] sum_history[NumSlices][$];
+
+  always @(posedge clk) begin
+    #2;
+    for (int s = 0; s < NumSlices; s++) begin
+      sum_history[s].push_back(model_sum[s]);
+      if (sum_history[s].size() > 64) void'(sum_history[s].pop_front());
+    end
+  end
+
+  task automatic test_snapshot();
+    logic [31:0] low;
+    logic [31:0] high;
+    logic slverr;
+    logic [63:0] seen_last[NumSlices];
+    int unsigned carries;
+
+    // the high half reads zero until the low half has been read
+    for (int s = 0; s < NumSlices; s++) begin
+      check_access(12'h100 + 12'(s * 12'h40) + 12'h1C, 1'b0, '0, '0);
+      seen_last[s] = '0;
+    end
+    for (int s = 0; s < NumSlices; s++) model_sum[s] = 64'h0000_0007_F000_0000;
+    poke_value = 64'h0000_0007_F000_0000;
+    ->poke_sum;
+    #1;
+    lane_on = '1;
+    big_percent = 60;
+    events_on = 1'b1;
+    carries = 0;
+    for (int i = 0; i < 300; i++) begin
+      int unsigned s;
+      logic [11:0] base;
+      bit found;
+      s = $urandom_range(0, NumSlices - 1);
+      base = 12'h100 + 12'(s * 12'h40);
+      apb_transfer(base + 12'h18, 1'b0, '0, '0, low, slverr);
+      // other registers between the two halves, the other slices' halves too
+      // a low read of another slice stores only its own half
+      repeat ($urandom_range(0, 3)) begin
+        logic [31:0] other;
+        logic [11:0] address;
+        address = 12'h100 + 12'($urandom_range(0, NumSlices - 1) * 12'h40) +
+            12'(4 * $urandom_range(0, 8));
+        if (address == base + 12'h18) address = base + 12'h20;
+        apb_transfer(address, 1'b0, '0, '0, other, slverr);
+        if (slverr) fail("counter read answered PSLVERR");
+      end
+      apb_transfer(base + 12'h1C, 1'b0, '0, '0, high, slverr);
+      found = 1'b0;
+      foreach (sum_history[s][k]) begin
+        if (sum_history[s][k] == {high, low}) found = 1'b1;
+      end
+      if (!found) begin
+        foreach (sum_history[s][k]) $display("history %0d: %016h", k, sum_history[s][k]);
+        fail($sformatf("slice %0d WAIT_SUM read as %08h_%08h, a value the sum never held", s,
+                       high, low));
+      end
+      if ({high, low} < seen_last[s]) fail("WAIT_SUM went backwards");
+      if (high != seen_last[s][63:32]) carries++;
+      seen_last[s] = {high, low};
+    end
+    if (carries < 20) fail($sformatf("only %0d reads saw a new high half", carries));
+    big_percent = 10;
+    quiet(8);
+    read_counters();
+    // a clear empties the stored half as well
+    check_access(12'h080, 1'b1, '1, 4'h1);
+    for (int s = 0; s < NumSlices; s++) begin
+      check_access(12'h100 + 12'(s * 12'h40) + 12'h1C, 1'b0, '0, '0);
+    end
+    read_counters();
+  endtask
+
+  // INIT_STATUS bit 1, and the ECC arm bit cleared by a used injection
+  task automatic test_init_ecc();
+    logic [31:0] rdata;
+    logic slverr;
+    for (int i = 0; i < 20; i++) begin
+      for (int s = 0; s < NumSlices; s++) begin
+        init_done[s] = $urandom_range(0, 1) != 0;
+        mem_init_done[s] = $urandom_range(0, 2) != 0;
+      end
+      if (i == 19) for (int s = 0; s < NumSlices; s++) mem_init_done[s] = 1'b1;
+      repeat (2) @(posedge clk);
+      #1;
+      check_access(12'h00C, 1'b0, '0, '0);
+    end
+
+    for (int i = 0; i < 30; i++) begin
+      int unsigned s;
+      int unsigned mode;
+      logic [31:0] value;
+      s = $urandom_range(0, NumSlices - 1);
+      mode = $urandom_range(0, 2);
+      value = 32'h8000_0000 | 32'($urandom_range(0, 255));
+      check_access(12'h030, 1'b1, value, 4'hF);
+      check_access(12'h030, 1'b0, '0, '0);
+      @(posedge clk);
+      #1;
+      if (mode == 0) begin
+        // a pulse alone clears the arm bit in the next cycle
+        ecc_used[s] = 1'b1;
+        if (!cfg.ecc_arm) fail("arm bit low before the injection was used");
+        @(posedge clk);
+        #1;
+        ecc_used[s] = 1'b0;
+        if (cfg.ecc_arm) fail("arm bit still set in the cycle after the injection was used");
+        model_ecc_ctrl[31] = 1'b0;
+      end else begin
+        // a write in the cycle of the pulse: one that writes byte 3 wins
+        logic [3:0] strobe;
+        logic [31:0] data;
+        strobe = mode == 1 ? 4'hF : 4'h1;
+        data = (mode == 1 ? 32'h8000_0000 : 32'h0) | 32'($urandom_range(0, 255));
+        fork
+          check_access(12'h030, 1'b1, data, strobe);
+          begin
+            wait (apb_req.psel && apb_req.penable);
+            ecc_used[s] = 1'b1;
+            @(posedge clk);
+            #1;
+            ecc_used[s] = 1'b0;
+          end
+        join
+        if (mode == 2) model_ecc_ctrl[31] = 1'b0;
+      end
+      check_access(12'h030, 1'b0, '0, '0);
+      check_cfg();
+    end
   endtask
 
   task automatic drain_log(int unsigned pops);
@@ -615,7 +906,7 @@ module tb_cmg_csr #(
         begin
           @(posedge clk);
           #2;
-          for (int s = 0; s < NumSlices; s++) err_valid[s] = 1'b0;
+          for (int i = 0; i < NumIn; i++) in_valid[i] = 1'b0;
         end
       join
       records_left = 0;
@@ -662,10 +953,15 @@ module tb_cmg_csr #(
     cycle = 0;
     for (int s = 0; s < NumSlices; s++) begin
       init_done[s] = 1'b1;
-      err_valid[s] = 1'b0;
-      err_rec[s] = '0;
+      mem_init_done[s] = 1'b1;
+      ecc_used[s] = 1'b0;
       slice_event[s] = '0;
     end
+    for (int i = 0; i < NumIn; i++) begin
+      in_valid[i] = 1'b0;
+      in_rec[i] = '0;
+    end
+    for (int s = 0; s < NumSlices; s++) slice_drop[s] = '0;
     for (int t = 0; t < NumTiles; t++) doorbell_seen[t] = 0;
     model_reset();
     repeat (3) @(posedge clk);
@@ -677,6 +973,9 @@ module tb_cmg_csr #(
       "counters": test_counters();
       "errlog": test_errlog();
       "reset": test_reset();
+      "lanes": test_lanes();
+      "snapshot": test_snapshot();
+      "init_ecc": test_init_ecc();
       default: fail($sformatf("unknown test %s", test));
     endcase
 

@@ -277,6 +277,11 @@ module tb_header;
     record.code = cmg_err_code_e'('1);
     check("CMG_ERR_CODE_SHIFT", lowest_bit(64'(record)));
     check("CMG_ERR_CODE_MASK", field_mask($bits(cmg_err_code_e)));
+    check_spec("CMG_LEASE_RANGE_DOMAIN_SHIFT", 0);
+    check("CMG_LEASE_RANGE_DOMAIN_MASK", field_mask(DomainW));
+    check_spec("CMG_LEASE_RANGE_WINDOW_SHIFT", 8);
+    check("CMG_LEASE_RANGE_WINDOW_MASK", field_mask(WindowW));
+    check_spec("CMG_LEASE_STEP_SHIFT", 4);
   endtask
 
   task automatic check_build_value(cmg_cfg_t cfg, logic [31:0] documented, string build);

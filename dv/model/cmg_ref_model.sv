@@ -29,10 +29,12 @@ module cmg_ref_model #(
     WinLoose
   } win_state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     OpNone,
     OpAcq,
-    OpFinal
+    OpFinal,
+    OpRange,
+    OpBarrier
   } win_op_e;
 
   typedef struct {
@@ -134,6 +136,7 @@ module cmg_ref_model #(
   // range locks and barriers, far atomics and wait-on-address
   `include "cmg_ref_range.svh"
   `include "cmg_ref_amo.svh"
+  `include "cmg_ref_counters.svh"
 
   // hashes, written from the interface document
   function automatic logic [2:0] slice_hash(logic [LockAddrW-1:0] a);
@@ -174,7 +177,8 @@ module cmg_ref_model #(
   function automatic int unsigned next_certain(int unsigned t);
     int unsigned busy = 0;
     for (int unsigned w = 0; w < NumWindows; w++) begin
-      if ((win[t][w].state == WinPending && win[t][w].op == OpAcq) || (win[t][w].state == WinHold))
+      if ((win[t][w].state == WinPending && win[t][w].op == OpAcq) ||
+          (win[t][w].state == WinHold && win[t][w].op != OpRange))
         busy++;
     end
     return busy;
@@ -201,7 +205,8 @@ module cmg_ref_model #(
 
   function automatic bit holds_or_waits(int unsigned t, logic [LockAddrW-1:0] lock);
     for (int unsigned w = 0; w < NumWindows; w++) begin
-      if (((win[t][w].state == WinPending && win[t][w].op == OpAcq) || win[t][w].state == WinHold) &&
+      if (((win[t][w].state == WinPending && win[t][w].op == OpAcq) ||
+           (win[t][w].state == WinHold && win[t][w].op != OpRange)) &&
           win[t][w].lock == lock)
         return 1'b1;
     end
@@ -265,6 +270,7 @@ module cmg_ref_model #(
       return 1'b0;
     end
     if (now.state == WinPending) return 1'b1;
+    if (now.state == WinHold && now.op == OpRange) return range_end(t, w, offset);
     if (now.state == WinHold) begin
       if (offset != WinLockRel) return 1'b1;
       release_lock(t, w, now.poison == PoisonUnknown ? PoisonUnknown :
@@ -275,6 +281,7 @@ module cmg_ref_model #(
     if (now.state == WinCollect && offset != WinRangeAdd && offset != WinRangeBegin) return 1'b1;
 
     win[t][w].launch_cycle = cycle;
+    amo_window_launch(t, w);
     case (offset)
       WinLockAcq: begin
         lock = data[LockAddrW-1:0];
@@ -328,6 +335,7 @@ module cmg_ref_model #(
         for (int unsigned lane = 0; lane < AxiStrbW; lane++) begin
           if (strb[lane]) arg[t][w][index][8*lane+:8] = data[8*lane+:8];
         end
+        amo_arg_write(t, w, index, strb);
         return 1'b0;
       end
       if (offset >= WinLockAcq && offset <= WinBarrier) begin
@@ -366,6 +374,10 @@ module cmg_ref_model #(
         if (state.op == OpAcq) begin
           options.push_back(status_value(StOk, 1'b0, 1'b1));
           options.push_back(status_value(StOk, 1'b1, 1'b1));
+        end else if (state.op == OpRange || state.op == OpBarrier) begin
+          range_options(state, options);
+        end else if (state.final_code == AmoCodeOpen) begin
+          amo_status_options(state.items, options);
         end else begin
           options.push_back(status_value(state.final_code, 1'b0, 1'b0));
         end
@@ -375,7 +387,8 @@ module cmg_ref_model #(
   endfunction
 
   function automatic bit irq_possible(int unsigned t, longint unsigned since);
-    return (irq_enable[t] & (irq_doorbell[t] | (errlog_possible != 0 ? 3'b010 : 3'b000))) != 0 ||
+    return (irq_enable[t] & (irq_doorbell[t] | lease_irq(t) |
+                             (errlog_possible != 0 ? 3'b010 : 3'b000))) != 0 ||
         irq_change_cycle[t] + 16 >= since;
   endfunction
 
@@ -412,6 +425,10 @@ module cmg_ref_model #(
     if (state.state == WinPending && data[3:0] != StPending) begin
       if (state.op == OpAcq) begin
         if (data[3:0] == StOk && data[5]) observe_grant(t, w, data[4]);
+      end else if (state.op == OpRange || state.op == OpBarrier) begin
+        range_observe(t, w, data[5:0]);
+      end else if (state.final_code == AmoCodeOpen) begin
+        amo_observe(t, w, data[3:0]);
       end else if (data[3:0] == state.final_code) begin
         win[t][w].state = WinDone;
         win[t][w].code = state.final_code;
@@ -440,7 +457,10 @@ module cmg_ref_model #(
           if (resp == AxiRespOkay) read_status(t, w, data, offset == WinWait, ar_cycle);
           checked = 1'b0;
         end
-        WinResult: expected = '0;
+        WinResult: begin
+          if (resp == AxiRespOkay) amo_result_read(t, w, data, ar_cycle);
+          checked = 1'b0;
+        end
         default: error = 1'b1;
       endcase
     end else begin
@@ -448,7 +468,7 @@ module cmg_ref_model #(
         PageIrqStatus: begin
           expected = DataW'(irq_doorbell[t]);
           if (data[IrqW-1:0] != expected[IrqW-1:0] &&
-              (irq_change_cycle[t] + 16 >= ar_cycle || errlog_possible != 0))
+              (irq_change_cycle[t] + 16 >= ar_cycle || errlog_possible != 0 || lease_irq(t) != 0))
             expected = data;
         end
         PageIrqEnable: expected = DataW'(irq_enable[t]);
@@ -471,9 +491,10 @@ module cmg_ref_model #(
 
   // tile reset takes effect two cycles after the input falls
   function automatic void apply_tile_reset(int unsigned t);
+    range_tile_reset(t);
     for (int unsigned w = 0; w < NumWindows; w++) begin
       window_t now = win[t][w];
-      if (now.state == WinHold) begin
+      if (now.state == WinHold && now.op != OpRange) begin
         release_lock(t, w, poison_policy ? PoisonSet : now.poison);
       end else if ((now.state == WinPending || now.state == WinLoose) && now.op == OpAcq) begin
         int unsigned id = t * NumWindows + w;
@@ -494,6 +515,8 @@ module cmg_ref_model #(
     end
     irq_enable[t] = '0;
     irq_doorbell[t] = '0;
+    amo_tile_reset(t);
+    counters_tile_reset(t);
     aw_open[t].delete();
     w_early[t].delete();
     ar_open[t].delete();
@@ -525,6 +548,7 @@ module cmg_ref_model #(
     lock_poison.delete();
     lock_abandoned.delete();
     lock_waiters.delete();
+    range_reset_all();
     for (int unsigned s = 0; s < NumSlices; s++) acq_sent[s] = 0;
     csr_lease = '0;
     csr_recovery = '0;
@@ -536,6 +560,8 @@ module cmg_ref_model #(
     csr_ecc_ctrl = '0;
     poison_policy = 1'b0;
     errlog_possible = 0;
+    amo_reset_all();
+    counters_reset_all();
   endfunction
 
   // one W beat against the oldest open write burst
@@ -655,6 +681,8 @@ module cmg_ref_model #(
         end
       end
       apb_monitor();
+      amo_tick();
+      counters_tick();
     end
   end
 
@@ -663,7 +691,10 @@ module cmg_ref_model #(
     logic [31:0] mask;
     for (int unsigned lane = 0; lane < 4; lane++) mask[8*lane+:8] = {8{strb[lane]}};
     case (addr)
-      CsrLeaseLimit: csr_lease = (csr_lease & ~mask) | (data & mask);
+      CsrLeaseLimit: begin
+        csr_lease = (csr_lease & ~mask) | (data & mask);
+        lease_write();
+      end
       CsrRecovery: begin
         csr_recovery = ((csr_recovery & ~mask) | (data & mask)) & 32'h1;
         poison_policy = csr_recovery[0];
@@ -673,7 +704,10 @@ module cmg_ref_model #(
       CsrEccAddr: csr_ecc_addr = ((csr_ecc_addr & ~mask) | (data & mask)) & 32'h1ffff;
       CsrEccMaskLo: csr_ecc_lo = (csr_ecc_lo & ~mask) | (data & mask);
       CsrEccMaskHi: csr_ecc_hi = (csr_ecc_hi & ~mask) | (data & mask);
-      CsrEccCtrl: csr_ecc_ctrl = ((csr_ecc_ctrl & ~mask) | (data & mask)) & 32'h8000_00ff;
+      CsrEccCtrl: begin
+        csr_ecc_ctrl = ((csr_ecc_ctrl & ~mask) | (data & mask)) & 32'h8000_00ff;
+        amo_arm_change();
+      end
       CsrDoorbell: begin
         if (strb[0] && data[5:0] < NumTiles) begin
           irq_doorbell[data[5:0]][IrqDoorbell] = 1'b1;
@@ -694,10 +728,7 @@ module cmg_ref_model #(
       CsrId: expected = CmgIdValue;
       CsrVersion: expected = CmgVersionValue;
       CsrBuild: expected = {12'h0, 4'(NumSlices), 4'(Cfg.mesh_y), 4'(Cfg.mesh_x), 8'(NumTiles)};
-      CsrInitStatus: begin
-        expected = 32'h3;
-        if (cycle < reset_end_cycle + 400 && data == 32'h2) expected = data;
-      end
+      CsrInitStatus: expected = amo_init_expected(data);
       CsrLeaseLimit: expected = csr_lease;
       CsrRecovery: expected = csr_recovery;
       CsrNackBackoff: expected = csr_backoff;
@@ -705,7 +736,7 @@ module cmg_ref_model #(
       CsrEccAddr: expected = csr_ecc_addr;
       CsrEccMaskLo: expected = csr_ecc_lo;
       CsrEccMaskHi: expected = csr_ecc_hi;
-      CsrEccCtrl: expected = csr_ecc_ctrl;
+      CsrEccCtrl: expected = amo_ecc_ctrl_expected(data);
       CsrDoorbell, CsrErrLogPop, CsrCounterClear: expected = '0;
       CsrErrLogStatus, CsrErrLogData0, CsrErrLogData1: begin
         if (errlog_possible != 0) checked = 1'b0;
@@ -784,6 +815,7 @@ module cmg_ref_model #(
 
   // every acquire must have been granted exactly once by the end of a test
   function automatic void check_drained();
+    amo_drain();
     for (int unsigned t = 0; t < NumTiles; t++) begin
       for (int unsigned w = 0; w < NumWindows; w++) begin
         if (win[t][w].state == WinPending || win[t][w].state == WinLoose) begin

@@ -5,6 +5,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 enabled=$root/dv/mutants/enabled.lst
 waivers=$root/dv/mutants/waivers.tsv
+proofs=$root/dv/mutants/equivalent.tsv
 work=${MUTANT_BUILD:-$root/build/mutants}
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$work"
@@ -83,7 +84,9 @@ while read -r id verdict; do
   case $verdict in
     killed) ;;
     survived)
-      if [ -f "$waivers" ] && grep -q "^$id	" "$waivers"; then
+      if [ -f "$proofs" ] && grep -q "^$id	" "$proofs"; then
+        echo "$id survived, proved equivalent: $(grep "^$id	" "$proofs" | cut -f2-)"
+      elif [ -f "$waivers" ] && grep -q "^$id	" "$waivers"; then
         echo "$id survived, waived: $(grep "^$id	" "$waivers" | cut -f2-)"
       elif awk -v n="$id" '$1 == n {f=1} END {exit !f}' "$root/dv/known_issues.lst"; then
         echo "$id survived, known issue: $(awk -v n="$id" '$1 == n {$1=""; print}' "$root/dv/known_issues.lst")"

@@ -475,8 +475,8 @@ module tb_top #(
     do begin
       csr_read(CsrInitStatus, data);
       tries++;
-      if (tries > 200) abort("INIT_STATUS never reached 3");
-    end while (data[0] != 1'b1);
+      if (tries > 4000) abort("INIT_STATUS never reached 3");
+    end while (data[1:0] != 2'b11);
   endtask
 
   task automatic read_counter(int unsigned slice, logic [5:0] offset, output logic [31:0] value);
@@ -502,6 +502,7 @@ module tb_top #(
   `include "tests/top_murphi.svh"
   `include "tests/top_range.svh"
   `include "tests/top_amo.svh"
+  `include "tests/top_mixed.svh"
 
   // watchdog and error limit, kept out of the test process so that its wait fork only
   // waits for the test's own threads
@@ -557,6 +558,7 @@ module tb_top #(
       default: begin
         if (range_known(test_name)) range_test(test_name);
         else if (amo_known(test_name)) amo_test(test_name);
+        else if (mixed_known(test_name)) mixed_test(test_name);
         else if (murphi_known(test_name)) murphi_test(test_name);
         else abort("unknown test");
       end

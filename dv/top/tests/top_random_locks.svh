@@ -10,7 +10,8 @@
       end
       WinBarrier: begin
         data[8:0] = 9'($urandom_range(160, 0));
-        data[22:16] = 7'($urandom_range(NumTiles + 2, 0));
+        data[22:16] = 7'($urandom_range(3, 0) == 0 ? NumTiles + $urandom_range(2, 1) :
+                         $urandom_range(1, 0));
       end
       WinRangeAdd: data[52:48] = 5'($urandom_range(DomainsPerSlice * NumSlices + 1, 0));
       default: ;
@@ -21,6 +22,10 @@
   // one core thread: locks on its own windows, plus other launches that end in codes. Only one
   // thread of a tile takes locks, because a core gated on one thread's WAIT read cannot run the
   // release of a lock that its other thread holds, which would be a deadlock of the software.
+  // The other launches are those that end without help from another tile (AMOs, barriers of
+  // one member or with a bad member count, releases of nothing), because waits, range groups
+  // and barriers of many members would wait for partners that this traffic never sends. The
+  // mixed traffic tests drive those.
   task automatic random_thread(int unsigned t, int unsigned first_window, int unsigned windows,
                                int unsigned operations, logic [LockAddrW-1:0] pool[$],
                                bit lock_only = 1'b0, bit no_locks = 1'b0);
@@ -49,9 +54,8 @@
           lock_release(t, w, $urandom_range(1, 0));
         end
       end else begin
-        logic [6:0] offsets[7] = '{WinAmo, WinWaitAddr, WinRangeAdd, WinRangeBegin, WinRangeEnd,
-                                   WinBarrier, WinLockRel};
-        logic [6:0] offset = offsets[$urandom_range(6, 0)];
+        logic [6:0] offsets[4] = '{WinAmo, WinRangeEnd, WinBarrier, WinLockRel};
+        logic [6:0] offset = offsets[$urandom_range(3, 0)];
         logic [1:0] resp;
         if ($urandom_range(1, 0)) begin
           axi_write(t, reg_addr(w, WinArg0), {$urandom_range(1, 0) ? 32'h1 : $urandom, $urandom},

@@ -13,8 +13,7 @@ second table.
 
 Test names are those of the Camiguin-SYNC verification plan, which also
 gives their state and the known issues. "Planned" marks a test that has no
-name yet, with what it must do. The range home, AMO unit, waiter and barrier are not built in this
-release, so every test of theirs is planned.
+name yet, with what it must do.
 
 Architecture
 ============
@@ -71,8 +70,9 @@ Architecture
      - high
      - An item that lies wholly inside one range its own tile holds
        conflicts with nothing.
-     - planned: this case as a directed test, and nesting in the random
-       overlap test
+     - range_r1, top_range_nesting, top_range_byte_in_word (a 1-byte range
+       inside a held 4-byte range of the same and of another tile), nesting
+       in range_random and top_range_random_overlap
    * - R2
      - B's item is in compare stage 1 and sees A's held range. A's END clears
        it and runs an empty wake pass, then stage 2 marks B waiting with
@@ -80,9 +80,8 @@ Architecture
      - high
      - END travels through the compare pipeline in order, and its pass starts
        after every group ahead of it has been decided.
-     - planned: range-home unit test issuing END one cycle after an
-       overlapping BEGIN, at every distance up to the group length plus the
-       pipeline depth
+     - range_r2 (END at every distance from an overlapping BEGIN up to the
+       group length plus the pipeline depth), top_range_end_race
    * - R3
      - With one free entry, items X, Y and Z of one group arrive. X takes
        the entry, Y is refused and the group dropped, then Z finds room after
@@ -92,8 +91,8 @@ Architecture
      - An item without room is discarded, and only BEGIN decides. When its
        count differs from the items collected, the home frees them and
        answers FULL.
-     - planned: directed test at a full domain, with entries freed between
-       the items
+     - range_r3, top_range_fill_mid_group (a full domain, with entries
+       freed between the items)
    * - R4
      - With 30 of 32 entries held, an older 4-item group is refused for room
        while a younger 2-item group is granted, pass after pass.
@@ -101,7 +100,7 @@ Architecture
      - Once an older compatible group is refused for room, every younger
        group is refused for the rest of the pass, and the held count is
        forwarded between decisions.
-     - planned: directed starvation test at the held cap
+     - range_r4, top_range_cap_starve
    * - A1
      - An ADD hits a double-bit error and writes nothing. The next ADD on the
        same word takes its result through the bypass and writes it with
@@ -109,16 +108,16 @@ Architecture
      - high
      - The bypass carries the error, so the younger operation also answers
        ECC and writes nothing.
-     - planned: back-to-back same-word AMOs after a double-bit injection at
-       the top level, beside the single-bit case
+     - amo_ecc_double, amo_ecc_single, top_amo_ecc_bypass (back-to-back
+       same-word AMOs after a single-bit and a double-bit injection)
    * - A2
      - T1 waits on X+0 and T2 on X+4, 32 bits each. A 32-bit swap of X+4
        with wake-one wakes T1, and T2 sleeps on.
      - high
      - Waiter entries keep byte lanes, and an AMO wakes only waiters whose
        lanes overlap the bytes it wrote.
-     - planned: this case as a directed test, and mixed sizes in the random
-       wait test
+     - waiter_half, top_wait_wake (this case on both halves), mixed sizes in
+       waiter_mixed and waiter_random
    * - A3
      - An oldest-first select over 256 waiters takes about 7 ns as a
        comparison tree, and an age matrix costs about 99,000 cells.
@@ -126,8 +125,8 @@ Architecture
      - Arrival order is kept as a list per address and size, so the select
        is a one-hot match plus a choice among at most three heads, in two
        stages.
-     - planned: synthesis timing of the waiter, and a FIFO-order check of
-       wake-one in the random wait test
+     - syn/run_synth.sh cmg_waiter (+950 ps at 2,350 ps), waiter_fifo and
+       the wake-one order check of waiter_random
    * - G1
      - The controller samples wait_req, a wake-all completes the window,
        wait_req falls, the core takes the read and wake falls, and only then
@@ -154,8 +153,8 @@ Architecture
      - high
      - Lease expiry only logs and raises interrupts. Locks are taken back
        only from a tile in reset.
-     - planned: lease-expiry test checking that A still holds and B still
-       waits after expiry (lease timers are not built)
+     - top_lease_qlock, top_lease_range (A still holds and B still waits
+       after expiry), agent_core_lease
    * - B1
      - A forward buffer of 2 flits against a 4-cycle credit loop sends at
        most half a flit per cycle, and a home stalled on a full forward
@@ -163,7 +162,7 @@ Architecture
      - medium
      - Every buffer is at least as deep as the credit round trip, and a
        buffer holds only its own class's fields.
-     - noc_small_stream, and the AMO throughput measurement (planned)
+     - noc_small_stream, top_amo_throughput, amo_throughput
    * - B2
      - The range home is about 83,000 cells, beyond what the layout machine
        routes, and the estimate for the small build fell far below its real
@@ -171,7 +170,8 @@ Architecture
      - medium
      - The range home is hardened at 2 domains, and the estimates are
        corrected.
-     - make pnr, reporting per block (not run yet)
+     - syn/run_synth.sh cmg_range_home measured 254,951 cells at 4 domains,
+       about three times the estimate; make pnr is not run yet
 
 Later changes
 =============
@@ -225,8 +225,8 @@ Later changes
      - When lack of room alone blocks a group whose tile already holds
        entries in that domain, the group is answered FULL instead of
        waiting, on arrival and in every wake pass.
-     - planned: nested group at a full held count, answered FULL both on
-       arrival and when a wake pass reaches it (range home not built)
+     - range_case5, top_range_full_holder (FULL on arrival and when a wake
+       pass reaches the group)
    * - 6
      - A large group waits for room, and small groups that arrive between
        wake passes keep taking the freed entries, so the large group
@@ -236,6 +236,4 @@ Later changes
        compatible group lacks room, every newly begun group waits behind it,
        and one from a tile that already holds entries there is answered
        FULL.
-     - planned: large group at the held cap with a stream of small groups
-       from other tiles, checking that it is granted first (range home not
-       built)
+     - range_case6, top_range_block_between_passes, top_range_cap_starve

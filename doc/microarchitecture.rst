@@ -19,31 +19,29 @@ router, tile node and slice is one module for synthesis. Node coordinates,
 tile ids and slice ids reach the instances as strap inputs rather than
 parameters.
 
-======================  =========  =================================================  ===========
-unit                    instances  job                                                this release
-======================  =========  =================================================  ===========
-cmg_tile_agent          per tile   front end, windows, NEXT registers, messages        built
-cmg_axi_sub             per tile   AXI4 subordinate to the internal register bus      built
-cmg_gate_ctl            per tile   wait_req/wait_ack handshake, wake, port freeze     built
-cmg_agent_core          per tile   windows, NEXT registers, message build, IRQ        built
-cmg_recovery            per tile   tile reset sequence                                built
-cmg_noc_ni              per node   injection and ejection per class, credits          built
-cmg_noc_router          per node   five ports, XY routing, three virtual channels     built
-cmg_slice               per slice  dispatch to the home units, response merge         built
-cmg_qlock_home          per slice  1,024-entry 4-way lock table                       built
-cmg_range_home          per slice  4 domains of 32 held and 32 waiting ranges         not built
-cmg_amo_unit            per slice  16 KiB sync SRAM with SECDED, AMO pipeline         not built
-cmg_waiter              per slice  256 wait-on-address entries                        not built
-cmg_barrier             per slice  64 barriers with sense reversal                    not built
-cmg_recovery_log        one        error log FIFO fed by a round-robin funnel         built
-cmg_csr                 one        APB registers and per-slice counters               built
-======================  =========  =================================================  ===========
+======================  =========  =================================================
+unit                    instances  job
+======================  =========  =================================================
+cmg_tile_agent          per tile   front end, windows, NEXT registers, messages
+cmg_axi_sub             per tile   AXI4 subordinate to the internal register bus
+cmg_gate_ctl            per tile   wait_req/wait_ack handshake, wake, port freeze
+cmg_agent_core          per tile   windows, NEXT registers, message build, IRQ
+cmg_recovery            per tile   tile reset sequence
+cmg_noc_ni              per node   injection and ejection per class, credits
+cmg_noc_router          per node   five ports, XY routing, three virtual channels
+cmg_slice               per slice  dispatch to the home units, response merge
+cmg_qlock_home          per slice  1,024-entry 4-way lock table
+cmg_range_home          per slice  4 domains of 32 held and 32 waiting ranges
+cmg_amo_unit            per slice  16 KiB sync SRAM with SECDED, AMO pipeline
+cmg_waiter              per slice  256 wait-on-address entries
+cmg_barrier             per slice  64 barriers with sense reversal
+cmg_recovery_log        one        error log FIFO fed by a round-robin funnel
+cmg_csr                 one        APB registers and per-slice counters
+======================  =========  =================================================
 
-While a home unit is not built, the slice answers its requests itself. AMO,
-WAIT, RANGE_BEGIN and BARRIER get ERR_RSP with status UNSUPPORTED and the
-request's tag. RANGE_ITEM, RANGE_END and WAKE_RETURN are dropped. PURGE is
-answered with PURGE_DONE once every earlier request of that tile has left the
-slice's queues.
+A request whose message code has no unit is dropped at the slice. PURGE is
+answered with PURGE_DONE once every home unit has finished with the tile, as
+described under home units.
 
 Tile node
 ---------
@@ -537,7 +535,9 @@ in pipeline order, with no backpressure:
   those of the AMO, so the bytes written are the word for 64 bits and the
   half selected by address bit 2 for 32 bits.
 * ``WaitOpPurge`` for a PURGE of ``tile``. The waiter drops every entry of
-  the tile, including from the middle of a list.
+  the tile, including from the middle of a list. Answers to the tile that
+  were already woken are still sent, before ``purge_done_o``, because the
+  tile returns a wake-one as WAKE_RETURN and the next waiter must get it.
 
 ``wait_room_i`` is a registered output of the waiter. When it is high in a
 cycle in which the AMO unit accepts a request, the waiter must be able to
@@ -568,53 +568,463 @@ port             dir  width  meaning
 mem_init_done_o  out  1      the sync memory has been zeroed (INIT_STATUS[1])
 ecc_used_o       out  1      the armed ECC injection was applied, so the CSR
                              block clears ECC_CTRL[31]
+err_drop_o       out  2      error records dropped at the slice's own queues
+                             in this cycle, added to ERRLOG_STATUS[15:8]
 ===============  ===  =====  ==============================================
 
 ``init_done_o`` stays the lock-table sweep (INIT_STATUS[0]). The slice
 merges the error records of the queue-lock home, the AMO unit and the waiter
 into its error queue round-robin, and a record that meets a full queue is
-dropped and counted, never held.
+dropped and counted through ``err_drop_o``, never held.
 
-Range locks, far atomics, wait-on-address and barriers
-======================================================
+Range home
+==========
 
-These units are not built in this release. The interface specification
-defines their behaviour in full, and the planned structure is given here.
+``cmg_range_home`` serves the four range domains of a slice (global domain
+d is local domain d mod 4). It has the common unit ports and no others, and
+it logs no errors, because the leases of held groups are timed in the tile
+agent. The waiting groups of each domain are ordered by ``cmg_range_groups``.
 
-The range home keeps, per domain, 64 entries of 40-bit base and 33-bit size.
-One two-stage compare pipeline per slice serves its four domains at one item
-per cycle. Stage 1 compares the item with every entry of its domain, and
-stage 2 reduces the results and decides, forwarding the held count from one
-decision to the next. RANGE_END travels through the pipeline in order with
-the items, so its wake pass starts only after every group ahead of it has
-been decided. The capacity block of the interface specification is one flag
-per domain, cleared at the start of a pass and set by the first compatible
-group refused for room. The grant order of "C-Lock: Energy- and
-Performance-Efficient Data Synchronization for Multicore Embedded System"
-(Section 3.4) is oldest blocked core first. This design keeps that order
-among compatible groups but adds the nesting exception, the all-or-nothing
-capacity rules and the FULL answer for tiles that already hold entries,
-none of which the paper covers, and its Section 3.5 scenario grants core 2
-one step earlier than the paper's table.
+Storage
+-------
 
-The AMO unit holds 2,048 words of 64 data and 8 SECDED check bits per slice.
-Its pipeline reads the word, corrects it, applies the operation and writes
-the whole word back with new check bits, at one operation per cycle. A
-younger operation on a word that an older one has not yet written takes the
-older result through a bypass, and the issue stage may insert one bubble
-between two operations on one word. The bypass carries the uncorrectable
-flag. WAIT requests pass through the same pipeline, so a wait and an AMO on
-one word are ordered as the pipeline sees them.
+Each domain has 64 entries in flops. An entry holds one range item.
 
-The waiter unit keeps 256 entries per slice with word address, byte lanes,
-tile and window. Arrival order is kept as a list per address and size, so
-the oldest-waiter select is a one-hot match and a choice among at most three
-list heads, in two stages.
+==========  =====  ==========================================================
+field       bits   contents
+==========  =====  ==========================================================
+state       2      free, collecting, waiting or held
+tile        6      requesting tile
+tag         8      tag of the window that added the item
+base        40     first byte
+last        40     last byte (base + size - 1), so that a 4 GiB item fits
+visited     1      the group was decided to wait in the running wake pass
+==========  =====  ==========================================================
 
-The barrier unit keeps, per barrier, the member count, a sense bit and a
-bitmap of arrived tiles. The last arrival flips the sense, hands the bitmap
-to a release engine that sends one release per cycle, and clears the
-barrier for the next episode.
+Per domain there is also a held count, an open count (collecting and
+waiting entries), the capacity block flag and a pass-pending flag. The held
+count never exceeds 32 and the open count never exceeds 32, so an item that
+is stored always finds a free entry.
+
+``cmg_range_groups`` keeps one slot per waiting group, 32 per domain, with
+the tile, the tag, the cycle of the BEGIN decision and a 32 by 32 age matrix.
+A slot is added when a new group is decided to wait, and its row and column
+of the matrix are written so that every slot in use is older. The oldest
+slot not yet taken by the running pass is found from the matrix in one
+cycle.
+
+Pipeline
+--------
+
+Requests pass a two-entry input queue, an input register, a stream stage
+and the two compare stages. The queue drives ``req_ready_o`` from a
+register and still takes one request per cycle.
+
+=========  ==================================================================
+stage      work
+=========  ==================================================================
+input      RANGE_ITEM is stored or discarded here. RANGE_BEGIN and
+           RANGE_END look up their entries by tile and tag.
+stream     issues the entries of one group, one per cycle, lowest first
+compare 1  compares the item's bounds with the base and last of every entry
+           of the domain, giving overlap, containment and other-tile vectors
+compare 2  reduces the vectors with the entry states of that cycle, collects
+           the conflict over the items of the group and decides on its last
+           item
+=========  ==================================================================
+
+An item is stored in the lowest free entry as collecting when the open
+count is below 32, and is otherwise discarded. Items are taken only while
+the stream and compare stages are empty. RANGE_BEGIN gathers the collecting
+entries of its tile and tag. When the count in the request is 0 or differs
+from the number gathered, the group is freed in stage 2 and answered FULL.
+RANGE_END gathers the held entries of its tile and tag and passes the
+pipeline as one operation behind every group ahead of it.
+
+Stage 2 reads the entry states in the cycle it decides, so a group always
+sees the grants, releases and refusals of every operation ahead of it. The
+held count is a register written by each decision and read by the next,
+and two decisions are at least one cycle apart. Only the stream stage
+stalls. An operation that answers enters stage 1 only when the 4-entry
+answer queue has room for it and for every answer still in the compare
+stages.
+
+Decisions
+---------
+
+An item conflicts with an entry of another tile that overlaps it and is
+held or waiting in an older group. A new group counts every waiting entry
+as older. In a wake pass only the waiting entries already visited by that
+pass count. An item contained in a held entry of its own tile conflicts
+with nothing. The group fits when the held count plus its size is at most
+32 and the capacity block is clear.
+
+===========  ====  =============  ===========================================
+compatible   fits  tile holds     outcome
+===========  ====  =============  ===========================================
+yes          yes   any            granted, entries become held, OK
+yes          no    yes            entries freed, FULL, block set
+yes          no    no             waits, block set
+no           any   any            waits
+===========  ====  =============  ===========================================
+
+A new group that waits is added to the group table and raises
+``range_blocked``. A group granted in a pass gives a wait sample of the
+cycles from its BEGIN decision to its grant.
+
+Wake pass
+---------
+
+A RANGE_END marks its domain pass-pending in stage 2. A pass starts when
+the pipeline is empty, for the lowest pending domain first. It streams a
+start marker that clears the capacity block and the visited flags in stage
+2, and clears the taken flags of the group table. A pick register then
+takes the oldest untaken waiting group, gathers its waiting entries and
+loads them into the stream stage as soon as the previous group has issued
+its last item, so groups follow each other with no bubble. The pass ends
+when no untaken group is left and the pick register is empty.
+
+No request is taken while a pass is pending or running. An END that reaches
+the home during a pass therefore waits in the input register and starts
+its own pass after the running one, which is the extra pass that the
+interface specification asks for. A pass streams at most 32 waiting items,
+and every range request of the slice waits for it.
+
+The capacity block is left as the pass leaves it. A new group that is
+compatible and would fit by count still waits, or answers FULL, while the
+block is set.
+
+PURGE
+-----
+
+PURGE is taken when the pipeline is empty and the answer queue has room.
+In one cycle it frees every entry of the tile in all four domains, removes
+its groups from the group tables and marks pass-pending every domain in
+which it held entries. It then pushes a marker into the answer queue. The
+marker is dropped when it reaches the head, and ``purge_done_o`` is raised
+in the next cycle, so every answer accepted before the PURGE has been taken
+by the merge. A PURGE that removes only waiting groups starts no pass, so a
+younger group that waited behind them is looked at again at the next END in
+the domain.
+
+Reset
+-----
+
+``rst_ni`` clears the entry states, counts, flags, group slots and the
+answer queue. Base, last, tile and tag are not reset. A request in the first
+cycle after reset is taken at once.
+
+AMO pipeline
+============
+
+The AMO unit holds the sync memory of its slice, 2,048 words of 64 data bits
+with 8 SECDED check bits each. The data bits are placed in 16 row banks of
+fakeregfile_128x64 macros. The check bytes of eight words share one 64-bit
+row of two further macros and are written through the macro write mask. A
+(72,64) Hsiao code protects each word. Its H matrix is built by a function in
+``cmg_amo_pkg``, and ``cmg_secded_enc`` and ``cmg_secded_dec`` are the
+encoder and decoder.
+
+After rst_ni a sweep writes zero into one row of every bank per cycle (128
+cycles), and ``init_done_o`` rises when it ends. No request is taken before
+then. AMO, WAIT, WAKE_RETURN and PURGE all pass through one pipeline at one
+operation per cycle:
+
+=====  =======  ==============================================================
+stage  name     work
+=====  =======  ==============================================================
+s0     accept   take the request, read data and check rows, choose the bypass
+s1     check    decode and correct, or take the word from the bypass
+s2     execute  apply the operation, decide the write and the injection,
+                push the answer, pass an operation to the waiter
+s3     encode   compute the check bits and apply the injection masks
+s4     write    write data and check byte
+=====  =======  ==============================================================
+
+WAIT is executed as a LOAD that writes nothing unless a correction is
+pending, and its compare decides between MISMATCH and a record in the
+waiter. WAKE_RETURN and PURGE do not touch the memory. They keep their place
+in the pipeline, so the waiter sees every operation in the order in which the
+memory saw it.
+
+Bypass
+------
+
+A request whose word is in s2, s3 or s4, or was written in the cycle before,
+takes the word from that stage instead of the RAM. The youngest source wins.
+The last write is kept for one more cycle because the macro returns the old
+row when a row is read at the edge at which it is written. Each source
+carries the word as a later read would return it, together with its
+corrected and uncorrectable flags.
+
+Two operations on one word enter s0 at least two cycles apart, so the bypass
+always comes from a register and never from the ALU output. A request that
+finds its word in s1 is taken into a hold register and enters s0 in the next
+cycle, and ``req_ready_o`` is low during that cycle. The ready therefore
+depends on registers and ``wait_room_i`` only, and a stream on one word runs
+at one operation per two cycles.
+
+ECC handling
+------------
+
+A single-bit error is corrected in s1, and the operation completes normally.
+Its result is written back with new check bits, also for LOAD and WAIT, and
+an ErrEccCorrected record is logged. A double-bit error sets the
+uncorrectable flag. The operation answers ECC, writes nothing, wakes nobody
+and logs ErrEccFatal with the word address. The flag travels with the word
+through the bypass, so a younger operation on the same word that would have
+read the failed result also answers ECC and writes nothing.
+
+Injection
+---------
+
+While ECC_CTRL[31] is set, the next operation that writes the word at
+ECC_ADDR stores its data XOR the ECC_MASK bits and its check bits XOR
+ECC_CTRL[7:0]. ``ecc_used_o`` is then high for one cycle, and the CSR block
+clears the arm bit. The unit ignores the arm bit until it has been seen low,
+so one arm is used once. The bypass must show a younger operation what a
+read of the injected word would return. Because the code is linear, the
+decoder applied to the flip mask alone gives that word relative to the data
+written, and a second decoder on the mask registers it one cycle ahead.
+
+Answers and room
+----------------
+
+Answers wait in a queue of 6 entries. The room flag is registered from the
+number of queue entries and operations in s1 and s2, so the answer ready
+never reaches the RAM read address. A PURGE leaves the queue as a marker
+that is never sent, which raises ``purge_done_o`` once every earlier answer
+has been taken.
+
+Waiter
+======
+
+The waiter records WAITs whose word matched and answers them when a
+value-changing AMO wakes them. It takes the operations of the AMO unit
+without backpressure through an input queue of 16 entries, and handles one
+per cycle in a match stage and a select stage.
+
+Entries
+-------
+
+The table has 256 entries in flops:
+
+==========  =====  =============================================================
+field       bits   meaning
+==========  =====  =============================================================
+listed      1      the entry waits on a list
+pending     1      the entry has been woken and its answer is not yet sent
+word        11     word address within the slice
+lanes       2      bit 0 for bytes 3:0, bit 1 for bytes 7:4
+tile, tag   6, 8   requester and tag of the answer
+head, tail  1, 1   position in its list
+next        8      next entry of the list, valid unless tail
+fence       2 x 9  tail of each other list of the word at record time, and valid
+stamp       32     cycle of the record, kept in ``cmg_ram_1r1w``
+==========  =====  =============================================================
+
+A free entry is chosen one cycle ahead by a priority tree over the entries
+that are neither listed nor pending. A WAIT that finds no free entry answers
+FULL through a queue of 16 entries.
+
+Lists
+-----
+
+Each word has up to three lists, one per lanes value (low half, high half,
+whole word), and each list is kept in arrival order. A record is appended at
+the tail of its list. It also copies the tails of the other two lists of its
+word into its fences, so that it knows which of their entries arrived before
+it.
+
+A fence stays valid while the entry it points to, or an older entry of that
+list, is still waiting. When an entry leaves by a wake-one it is the head of
+its list, and every fence pointing at it is cleared. When a purge unlinks an
+entry, fences pointing at it move to its predecessor, or are cleared if it
+was the head. A wake-all empties whole lists, and the fences of the word
+toward those lists are cleared.
+
+Selection
+---------
+
+A wake-one writes the bytes of its operation (both lanes for 64 bits, the
+half given by address bit 2 for 32 bits) and must wake the oldest waiter
+whose lanes overlap them. The match stage compares the word of every entry
+and finds the head of each of the three lists in one-hot form, with its
+index, next pointer, tail flag and fence flags. The select stage keeps the
+heads of the lists that overlap the bytes written. A head with a valid fence
+toward another of these lists is younger than that list's head and is
+dropped, which leaves exactly one head. The chosen entry leaves its list,
+and its successor becomes head.
+
+A wake-all marks every overlapping entry of the word as woken in the match
+stage.
+
+Because a wake-one changes the lists in the select stage, an operation on
+the same word that follows it directly is held in the input queue for one
+cycle.
+
+Answers
+-------
+
+A woken entry becomes pending. A round-robin pick over the pending entries,
+taking turns with the FULL queue, chooses one answer per cycle into an
+output queue of 4 entries, and the entry is free again once it is picked.
+The answer is a WAIT_RSP with status OK. A wake-one answer has ``wake_one``
+set and carries a ``cmg_wake_info_t`` with the sync address and size of the
+waking operation. A wake-all answer has ``wake_one`` clear. Every answer
+also gives a wait sample in lane ``WaitSrcAddr`` of ``event_o``, the cycles
+from the record to the pick.
+
+``wait_room_o`` is registered. It is high while the input queue and the FULL
+queue can both take ``WaiterSlack`` (8) more operations beyond those already
+queued.
+
+PURGE
+-----
+
+A PURGE stays in the match stage until it is done. Once the select stage is
+empty it takes the set of listed entries of its tile and unlinks one per
+cycle. The predecessor of an entry is found by a one-hot match on the next
+pointers, and head, tail and fences are repaired as described above. Answers
+already pending are not dropped, including those to the purged tile. A
+wake-one among them comes back from the tile as WAKE_RETURN, and dropping
+it here would lose the wake. The PURGE leaves the output queue as a marker
+after every pending answer and every FULL answer queued before it.
+
+WAKE_RETURN
+-----------
+
+The AMO unit passes a WAKE_RETURN as a wake-one with ``returned`` set and the
+sync address and size of the returned wake. It wakes the next overlapping
+waiter exactly as an AMO would. When no waiter is left, the waiter logs an
+ErrWakeDropped record with the returning tile and the sync address.
+
+AMO unit and waiter figures
+===========================
+
+The unit benches in dv/amo and dv/waiter give these rates with the answer
+port always ready:
+
+==============================================  ===============================
+case                                            result
+==============================================  ===============================
+AMOs on distinct words                          400 accepted in 400 cycles
+AMOs on one word                                400 accepted in 798 cycles
+wake-all of 64 waiters                          64 answers in 64 cycles
+wake-one on 32 distinct words, back to back     32 answers in 32 cycles
+wake-one on one word, 16 back to back           16 answers in 31 cycles
+==============================================  ===============================
+
+Both units were synthesized with the flow of syn/run_synth.sh at a 2,350 ps clock and
+timed after the first floorplan step:
+
+============  =======  ======  ==================  ==================
+unit          cells    macros  worst setup slack   worst hold slack
+============  =======  ======  ==================  ==================
+cmg_amo_unit  14,965   18      +424.6 ps           -5.2 ps
+cmg_waiter    125,187  2       +950.0 ps           +3.5 ps
+============  =======  ======  ==================  ==================
+
+The setup figure of the AMO unit is the path from ``wait_room_i`` to
+``req_ready_o``, and the longest register path of the waiter is the purge
+unlink (1,270 ps, 27 levels). The hold failure is the same port-to-port
+path, a single gate timed against the port budgets only. Inside the slice it
+starts at the waiter room flop and is left to hold repair in layout. The
+waiter figure was taken before answers owed to a purged tile were kept,
+a change that only removes gates from the pending clear.
+
+Barrier unit
+============
+
+``cmg_barrier`` holds the 64 barriers of its slice. Barrier b of slice s has
+the global id 64s + b, and the unit indexes its state with id bits [5:0].
+Each barrier keeps the registers below. Every register except the tags is
+cleared by rst_ni.
+
+=========  ===================  ================================================
+register   width per barrier    contents
+=========  ===================  ================================================
+arrived    tile count           bitmap of the tiles arrived in this episode
+count      7                    number of bits set in the bitmap
+members    7                    member count m, valid while count is not zero
+sense      1                    flips at every release
+tags       tile count x 8       tag of each counted arrival
+=========  ===================  ================================================
+
+The unit has the common unit ports and no others. It takes BARRIER and
+PURGE, answers with BARRIER_RSP and raises only the ``barrier`` field of
+``event_o``.
+
+Arrivals
+--------
+
+A request is registered when it is taken and decided in the next cycle.
+The decide stage holds one request, which reads and writes the state of its
+barrier in that cycle without forwarding. An arrival ends with MISUSE and is not
+counted when the barrier holds arrivals with another m, or when the tile's
+bit is already set. The tile agent refuses m = 0, m above the tile count
+and barriers beyond the build, and the unit answers those with MISUSE too
+if they reach it. Any other arrival is counted. An arrival that brings the
+count to m completes the episode. The bitmap with the arriving tile, the
+tags and the sense are placed in the episode queue, the barrier is cleared
+and its sense flips, and ``event_o.barrier`` is asserted for one cycle.
+
+Because the barrier is cleared in the cycle of its last arrival, an arrival
+for the next episode always finds an empty bitmap and fixes m again, even
+while the release engine is still answering the episode before. The tiles
+of a released episode are kept only in the queue.
+
+Episode queue and release engine
+--------------------------------
+
+The episode queue has 4 entries. An entry is a released episode, a single
+MISUSE answer (a bitmap of one tile) or a PURGE marker. Every taken request
+adds at most one entry, so ``req_ready_o`` is low while the entries plus
+the decide stage reach 4. The pop is left out of this sum to keep
+``req_ready_o`` independent of ``rsp_ready_i``.
+
+The release engine answers the head entry one tile per cycle, lowest tile
+first, with BARRIER_RSP carrying the entry's status, the arrival's tag and
+the sense bit in data bit 0. The answer is held in an output register until
+the merge takes it. The entry is popped with its last answer. An episode of
+n tiles therefore leaves in n cycles, and later arrivals go on being decided
+meanwhile.
+
+With ``rsp_ready_i`` held high the unit reaches the figures below.
+
+==================================================  ============
+figure                                              value
+==================================================  ============
+requests taken                                      1 per cycle
+releases sent                                       1 per cycle
+answer to an arrival with m = 1, after its taking   3 cycles
+==================================================  ============
+
+Tile reset
+----------
+
+A PURGE clears the tile's bit in every barrier and lowers each count in one
+cycle. A barrier that still holds arrivals keeps its m, and one left empty
+takes m from its next arrival. Answers already queued for the tile are still
+sent, and the tile drops them. The PURGE marker reaches the head of the
+queue behind every earlier answer, waits for the output register to empty,
+and ``purge_done_o`` follows one cycle later.
+
+Assertions
+----------
+
+=========================================  ===================================================
+assertion                                  checked
+=========================================  ===================================================
+release lost or duplicated                 per barrier and tile, releases owed by counted
+                                           arrivals less those sent equal the bitmap bit
+release not owed                           every OK answer sent is owed to its tile
+episode left unanswered                    no release is owed once the queue is empty
+count and bitmap                           the count equals the bits set in the bitmap
+queue overflow                             no entry is pushed into a full queue
+answer held                                an offered answer stays unchanged until taken
+answer outside the episode                 the engine answers only tiles of the head entry
+=========================================  ===================================================
 
 Clock gating
 ============
@@ -658,8 +1068,8 @@ sync memory check   2,048 x 8     256 rows of 8 check bytes, masked    2
 ==================  ============  ===================================  ======
 
 A lock-table way is 49 bits (valid, 37-bit word, TAIL valid, 6-bit tile,
-3-bit index, poisoned), so a set of 4 ways is 196 bits. The sync memory is
-not built in this release. Everything else is in flops.
+3-bit index, poisoned), so a set of 4 ways is 196 bits. Everything else is
+in flops.
 
 Resets
 ======
@@ -672,3 +1082,49 @@ tile reset would corrupt the NEXT registers and network logic that keep
 running. Data registers (ARG0, ARG1, RESULT, NEXT register lock words and
 wait counters) have no reset because nothing reads them before they are
 written.
+
+Synthesis and layout
+====================
+
+``make synth`` synthesizes one build (``SYNTH_TOP``, cmg_large unless set)
+with the stock OpenROAD flow for ASAP7: Yosys ``read_slang``, ``SYNTH_ARGS
+= -noabc`` and the hierarchy kept. slang gives identical instances one body,
+so every distinct module and parameter set is synthesized once, however
+many times it is placed. OpenSTA then times the netlist at the slow corner
+against the 2,350 ps clock of the one config and SDC in ``syn/orfs``, with
+an ideal clock and before placement. Every input and output port has a
+maximum delay of 40% of the period. A netlist of up to 4 million cells is
+timed whole, and a larger one module by module with the same port delays.
+``syn/synth_summary.py`` prints the cells of every module and of the whole
+and the worst setup slack, and fails on a missing report section or a line
+it cannot parse. ``syn/run_synth.sh <unit>`` runs the same config on one
+unit, with small modules flattened into their parents, up to the floorplan.
+
+The home units dominate the size. Measured by ``syn/run_synth.sh`` with the
+small-build parameters:
+
+================  =========  =======
+unit              instances  cells
+================  =========  =======
+cmg_range_home    per slice  256,681
+cmg_waiter        per slice  125,187
+cmg_barrier       per slice  68,094
+cmg_tile_agent    per tile   51,684
+cmg_noc_router    per node   41,318
+cmg_amo_unit      per slice  14,965
+cmg_csr           one        10,012
+cmg_recovery_log  one        9,699
+================  =========  =======
+
+Each tile node and each slice is therefore far past 40,000 cells, and an
+ASAP7 layout of 60,000 cells needs about 18 GB of the 24 GB of a build
+machine. ``make pnr`` will lay out the small build unit by unit, every
+distinct unit once, from the one config and SDC. cmg_csr, cmg_recovery_log,
+cmg_amo_unit, cmg_noc_router and cmg_tile_agent go at full size. The range
+home, the waiter and the barrier unit go at reduced size, which needs their
+sizes made parameters first. Each size will be set by a synthesis of the
+parameterized unit so that it stays below 40,000 cells. Scaled from the
+counts above, that is about a seventh of the range entries, a quarter of
+the waiter entries and half of the barriers. The large build is synthesized
+and timed only.
+

@@ -47,8 +47,12 @@ pending at the end and the poison mark on every grant, and it checks the
 grant order only where the specification makes it certain: waiters whose
 ACQs are launched far enough apart at zero load, and the queue that remains
 after a tile leaves it by reset. Lock-table occupancy is not modelled, so
-NACKs and evictions are not predicted at the top level. The range, AMO,
-waiter and barrier parts of the model join with their units.
+NACKs and evictions are not predicted at the top level. The model also
+holds, per domain, the held and waiting range groups with their age and the
+capacity block, per slice the sync words and the waiters on each word in
+arrival order, per barrier the arrivals of the running episode, and per
+slice the counters. ARG0 and ARG1 have no reset, and the model does not yet
+treat them as unknown after a reset for RANGE_ADD (see the known issues).
 
 Units and their benches
 =======================
@@ -71,17 +75,24 @@ noc      cmg_noc_router, cmg_noc_ni            random traffic on a mesh with a s
                                                class and endpoint pair, zero-load latency, one
                                                class alone at full rate, the arbitration bound
 qlock    cmg_qlock_home inside cmg_slice       every home action, same-set bypasses, NACK,
-                                               eviction, sweep, purge, unsupported requests
+                                               eviction, sweep, purge
+range    cmg_range_home                        rows R1 to R4 and cases 5 and 6 directed, random
+                                               groups of 1 to 8 items with nesting, purges and
+                                               rst_ni, against a model of held and waiting groups
+amo      cmg_amo_unit with a waiter stand-in   every opcode on both sizes, the bypass, single and
+                                               double ECC injections, the zeroing sweep, rates
+waiter   cmg_waiter fed as by the AMO unit     per-word lists, half-word lanes, wake-one order,
+                                               wake-all, FULL, purge from a list, WAKE_RETURN,
+                                               the room protocol, one answer per cycle
+barrier  cmg_barrier, 16 and 64 tiles          episodes, m = 1, early next-episode arrivals,
+                                               MISUSE, purge of a member, rst_ni, release rate
 csr      cmg_csr and cmg_recovery_log          register map, reset values, PSLVERR cases,
                                                counters, error log, reset
 top      cmg_small and cmg_large               the reference model against the whole design
 =======  ====================================  ===================================================
 
 Each area lists its Verilator builds in ``dv/<area>/builds.lst`` and its
-tests in ``dv/<area>/tests.lst``. The range home, AMO unit, waiter and
-barrier are not built in this release, so their benches and their part of
-the top-level suite are not written, and at the top level their operations
-are checked to complete with UNSUPPORTED.
+tests in ``dv/<area>/tests.lst``.
 
 Invariants
 ==========
@@ -91,16 +102,16 @@ invariant                                     where it is checked
 ============================================  =====================================================
 at most one holder per lock                   top-level scoreboard on the hold bit of every
                                               window, Murphi message model
-no two overlapping held ranges                reference model after every range grant (not built)
+no two overlapping held ranges                reference model after every range grant, range home assertion
 grants in request order per lock              reference model where the order is certain (see
                                               above), Murphi message model
-oldest first among compatible range waiters   reference model on every range grant (not built)
+oldest first among compatible range waiters   reference model on every range grant
 no lost or duplicated grant                   every accepted LOCK_ACQ completes exactly once, NEXT
                                               register assertions on unexpected messages, Murphi
 no lost or duplicated wake                    clock controller model, gate-control assertions,
                                               every gated core must be woken
-no lost or duplicated barrier release         reference model per episode (not built)
-AMO results equal the home's serial order     reference model per word (not built)
+no lost or duplicated barrier release         reference model per episode, barrier assertions
+AMO results equal the home's serial order     reference model per word
 exactly one token per lock                    Murphi message model
 every network flit delivered once, in order   noc scoreboard per class and endpoint pair
 ============================================  =====================================================
@@ -126,18 +137,22 @@ The requirements name these corner cases, and each gets a directed test:
    * - tile reset in the middle of a queue
      - top_tile_reset_queued
    * - a 1-byte range inside a held 4-byte range
-     - planned, range home not built
+     - top_range_byte_in_word
    * - back-to-back same-word AMOs through the bypass with a corrected ECC error
-     - planned, AMO unit not built
+     - top_amo_ecc_bypass, amo_ecc_single
    * - wake-all arriving during a clock-gate entry handshake
-     - planned at the top level, waiter not built. front_gate_completion and top_gate_entry_race place a lock completion in every cycle of the entry.
+     - top_wait_gate_race (every cycle of the entry, controller latencies 0 to 3)
    * - the four-core scenario of "C-Lock: Energy- and Performance-Efficient Data Synchronization for Multicore Embedded System" (Section 3.5), with grant order 0, 2, 3 and gate order 3, 0, 2
-     - planned, range home not built
+     - top_range_c_lock
 
 Resets are tested alone, in mid-traffic and with an access in the first
-cycle after they end: rst_ni in top_rst_mid_traffic, each tile_rst_ni in
-top_tile_reset_holding and top_tile_reset_queued, and both from random
-initial state in top_random_init and qlock_sweep.
+cycle after they end: rst_ni in top_rst_mid_traffic, top_range_rst_mid_traffic,
+top_amo_rst_mid_traffic and top_mixed_rst, each tile_rst_ni in
+top_tile_reset_holding, top_tile_reset_queued, top_range_tile_reset,
+top_wait_tile_reset and top_mixed_tile_reset (a lock holder, a queued
+waiter, an AMO issuer, an address waiter, a range holder and a barrier
+member), and both from random initial state in top_random_init,
+top_amo_random_init and qlock_sweep.
 
 Top-level tests
 ===============
@@ -182,6 +197,36 @@ Top-level tests
      - Gate entry attempted with other AXI transfers open.
    * - top_csr_access
      - Every APB register through the top, PSLVERR cases and reset values.
+   * - top_range_c_lock
+     - The four-core scenario of C-Lock Section 3.5, T0 to T9, with the cores gated while they wait.
+   * - top_range_byte_in_word, top_range_nesting
+     - A 1-byte range inside a held 4-byte range, of the same and of another tile, and nesting (row R1).
+   * - top_range_launch_checks, top_range_misuse_discarded
+     - Every RANGE_ADD and RANGE_BEGIN MISUSE case, and a MISUSE after items were discarded.
+   * - top_range_end_race, top_range_fill_mid_group, top_range_cap_starve, top_range_full_holder, top_range_block_between_passes
+     - Rows R2, R3 and R4 and cases 5 and 6 of the design review.
+   * - top_range_random_overlap
+     - Random groups of 1 to 8 items on few domains with nesting and mixed sizes, with backpressure.
+   * - top_range_tile_reset, top_range_rst_mid_traffic
+     - Tile reset of a range holder and of a range waiter, and rst_ni, in mid-traffic.
+   * - top_barrier_all, top_barrier_all_large, top_barrier_episodes, top_barrier_misuse, top_barrier_next_during_release(_large)
+     - All 16 and all 64 tiles, m = 1, back-to-back episodes, MISUSE, and a tile arriving for the next episode while releases are still sent.
+   * - top_amo_random_few, top_amo_random_many, top_amo_random_large
+     - Random AMOs of every opcode, both sizes and mixed wake modes to few and to many words, checked against the home's serial order.
+   * - top_amo_throughput
+     - Eight tiles driving one slice, on distinct words and on one word, rates printed against their targets.
+   * - top_amo_ecc_bypass, top_amo_rst_mid_traffic, top_amo_random_init
+     - Row A1, rst_ni in mid-traffic, and a start from random state hidden by the zeroing sweep.
+   * - top_wait_wake, top_wait_full, top_wait_gate_race, top_wait_tile_reset
+     - Row A2, wake-one order, wake-all, mismatching values, a full waiter table (large build), wake-all in every cycle of the gate entry, and tile reset of a waiter and of a tile whose wake-one is in flight.
+   * - top_lease_qlock, top_lease_range, top_lease_off_restart
+     - Lease expiry of a queue lock and a range group with both interrupts (row V1), and LEASE_LIMIT 0 and rewrites.
+   * - top_errlog_overflow
+     - The error log filled past its depth, with the drop count.
+   * - top_mixed_small, top_mixed_large, top_mixed_rst, top_mixed_tile_reset
+     - Mixed random traffic of every operation with backpressure and gated cores, and each reset alone in it.
+   * - top_counters_all, top_counters_wait_sum
+     - Every per-slice counter against the model after mixed traffic, and WAIT_SUM read under traffic.
 
 Unit tests named in the design review are noc_small_random_1, noc_small_latency,
 noc_small_stream, noc_small_arbitration_1, front_random_1,
@@ -212,10 +257,9 @@ The following must each be reached at least once by make test:
   router output contending,
 * the error log full with a record dropped, and every counter saturated.
 
-Cover points of the units not built yet (range nesting, capacity block set
-and cleared, FULL on arrival and in a pass, every AMO kind on both sizes with
-every wake mode, the ECC bypass, waiter table full, barrier with one member)
-join the plan with those units.
+* range nesting, the capacity block set and cleared, FULL on arrival and in
+  a wake pass, every AMO kind on both sizes with every wake mode, the ECC
+  bypass, the waiter table full, and a barrier with one member.
 
 Model checking
 ==============
@@ -275,8 +319,11 @@ by unit size (``dv/mutants/shares.tsv``), and a unit's rows run in CI from
 the landing in which its own tests pass (``dv/mutants/enabled.lst``). A row
 counts as killed when its test fails, its cycle watchdog included, and a
 build error or a wall-clock time-out is not a kill. A survivor gets a new
-test or a proof of equivalence, and at most two are waived in
-``dv/mutants/waivers.tsv`` with a reason.
+test or a proof of equivalence (``dv/mutants/equivalent.tsv`` names the
+command that proves it), and at most two are waived in
+``dv/mutants/waivers.tsv`` with a reason. Of the 30 rows, 14 fall in
+control logic and 16 in data paths, one short of half, because the shares
+of the later draws were set from a miscount of the earlier ones.
 
 Coverage joins CI once every unit runs at the top level, and make pnr and
 make synth run for a release.
@@ -284,9 +331,8 @@ make synth run for a release.
 Status
 ======
 
-Every area above has its bench, and the top-level bench runs the queue-lock
-suite on both builds. The figures measured so far, the mutant results and
-the tests that fail are listed with their reasons in the README, under
-measured results and known issues. The range, AMO, waiter and barrier parts
-of the plan wait for their units. No coverage run has been made, so the
+Every area above has its bench, and the top-level bench runs every
+operation on both builds. The figures measured so far, the mutant results
+and the tests that fail are listed with their reasons in the README, under
+measured results and known issues. No coverage run has been made, so the
 cover points above are a plan and their reach is not measured.

@@ -157,6 +157,7 @@ where they still run and are reported without failing CI.
 | item | kind | reason |
 |---|---|---|
 | top_mixed_rst | failing test | the reference model takes ARG0 as zero after rst_ni, but ARG0 has no reset, so a RANGE_ADD whose ARG0 write was cut by the reset is predicted MISUSE while the design queues or grants the group. The model is wrong, the design is not known to be. |
+| top_wait_full | failing test | the reference model's search for a serial order of one word gives up after 2,000,000 states when 16 waits and a wake-all AMO meet on that word, and reports that as an error. No design fault is shown by it. |
 | M29 | surviving mutant | an extra loop pass reads an out-of-range domain bank for domain 0; range_random sees no difference, and neither a killing test nor a proof is in place |
 | M07, M12 | waived mutants | equivalent by reading, reasons in `dv/mutants/waivers.tsv`; not proved |
 | cmg_tile_agent timing | missed target, second attempt | best figure +1.1 ps, flattened, by `syn/run_synth.sh cmg_tile_agent`; -608.1 ps with every submodule kept, by `make synth SYNTH_TOP=cmg_tile_agent`. Registering the decoded W beat would cut the path but add a cycle to an uncontended acquire, which measures exactly at its 4h + 12 limit, so it was not done. |
@@ -164,7 +165,6 @@ where they still run and are reported without failing CI.
 | unit size | to decide before layout | the range home (256,681 cells), waiter (125,187) and barrier (68,094) are far past 40,000 cells, so `make pnr` must take them at reduced size, which needs their sizes made parameters |
 | coverage, make pnr | checks not built | not in the flow yet |
 | CI time | target missed | see below |
-| large-build tests | not run before landing | top_barrier_all_large, top_barrier_next_during_release_large, top_amo_random_large, top_wait_full and top_mixed_large |
 | interrupt status bit 1 | behaviour to note | the error bit is set in every cycle the error log is non-empty, so writing 1 clears it only once the log is empty |
 
 Weaknesses found by reading or by the benches, not yet covered:

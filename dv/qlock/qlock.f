@@ -3,6 +3,18 @@ rtl/cmg_fifo.sv
 rtl/cmg_ram_1r1w.sv
 dv/macros/fakeregfile_128x64.sv
 rtl/cmg_qlock_home.sv
+rtl/cmg_amo_pkg.sv
+rtl/cmg_secded_enc.sv
+rtl/cmg_secded_dec.sv
+rtl/cmg_amo_alu.sv
+rtl/cmg_amo_unit.sv
+rtl/cmg_barrier.sv
+rtl/cmg_slice_errors.sv
+rtl/cmg_waiter_first.sv
+rtl/cmg_waiter_answer.sv
+rtl/cmg_waiter.sv
+rtl/cmg_range_groups.sv
+rtl/cmg_range_home.sv
 rtl/cmg_slice_local.sv
 rtl/cmg_slice_merge.sv
 rtl/cmg_slice.sv

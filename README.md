@@ -164,7 +164,7 @@ where they still run and are reported without failing CI.
 | make synth of a whole build | check not finished | `make synth SYNTH_TOP=cmg_small` was stopped after 68 minutes while ABC was still mapping cmg_waiter; per-unit figures above come from `syn/run_synth.sh` |
 | unit size | to decide before layout | the range home (256,681 cells), waiter (125,187) and barrier (68,094) are far past 40,000 cells, so `make pnr` must take them at reduced size, which needs their sizes made parameters |
 | coverage, make pnr | checks not built | not in the flow yet |
-| CI time | target missed | see below |
+| CI time | not measured for this landing | A rehearsal of `.ci/run` on a clean clone spent about 30 minutes in lint, elab, formal and the Verilator builds while other jobs shared the 8-core machine, against the half-hour aim, and its test step did not run because the queue-lock bench's file list lacked the new units (fixed since). The full time of the suite is therefore unknown. `--output-split` did not shorten the builds, and keeping the range home's entry loops as loops cut a slice's largest generated C++ file from 57 MB to 14 MB. |
 | interrupt status bit 1 | behaviour to note | the error bit is set in every cycle the error log is non-empty, so writing 1 clears it only once the log is empty |
 
 Weaknesses found by reading or by the benches, not yet covered:

@@ -30,7 +30,7 @@ package cmg_pkg;
   localparam int unsigned DataW = 64;
   localparam int unsigned StatW = 32;
 
-  // lock table geometry, fixed by the hash below
+  // lock table geometry of the shipped builds; a build's own sizes are in cmg_cfg_t
   localparam int unsigned LockSets = 256;
   localparam int unsigned LockSetW = 8;
   localparam int unsigned LockWays = 4;
@@ -52,6 +52,16 @@ package cmg_pkg;
     cmg_node_t [MaxSlices-1:0] slice_node;
     int unsigned vc_depth;
     int unsigned reset_sync_stages;
+    // home unit sizes, per slice unless noted
+    int unsigned range_entries;
+    int unsigned range_held_limit;
+    int unsigned range_open_limit;
+    int unsigned range_slots;
+    int unsigned waiter_entries;
+    int unsigned barriers;
+    int unsigned lock_sets;
+    int unsigned lock_ways;
+    int unsigned sync_words;
   } cmg_cfg_t;
 
   localparam cmg_cfg_t CmgCfgSmall = '{
@@ -61,7 +71,16 @@ package cmg_pkg;
       num_slices: 2,
       slice_node: {6'o00, 6'o00, 6'o00, 6'o00, 6'o00, 6'o00, 6'o22, 6'o11},
       vc_depth: 4,
-      reset_sync_stages: 2
+      reset_sync_stages: 2,
+      range_entries: 64,
+      range_held_limit: 32,
+      range_open_limit: 32,
+      range_slots: 32,
+      waiter_entries: 256,
+      barriers: 64,
+      lock_sets: 256,
+      lock_ways: 4,
+      sync_words: 2048
   };
 
   localparam cmg_cfg_t CmgCfgLarge = '{
@@ -71,7 +90,36 @@ package cmg_pkg;
       num_slices: 8,
       slice_node: {6'o66, 6'o62, 6'o54, 6'o50, 6'o27, 6'o23, 6'o15, 6'o11},
       vc_depth: 4,
-      reset_sync_stages: 2
+      reset_sync_stages: 2,
+      range_entries: 64,
+      range_held_limit: 32,
+      range_open_limit: 32,
+      range_slots: 32,
+      waiter_entries: 256,
+      barriers: 64,
+      lock_sets: 256,
+      lock_ways: 4,
+      sync_words: 2048
+  };
+
+  // small mesh with reduced home units, for unit layouts and formal proofs
+  localparam cmg_cfg_t CmgCfgReduced = '{
+      num_tiles: 16,
+      mesh_x: 4,
+      mesh_y: 4,
+      num_slices: 2,
+      slice_node: {6'o00, 6'o00, 6'o00, 6'o00, 6'o00, 6'o00, 6'o22, 6'o11},
+      vc_depth: 4,
+      reset_sync_stages: 2,
+      range_entries: 16,
+      range_held_limit: 8,
+      range_open_limit: 8,
+      range_slots: 8,
+      waiter_entries: 32,
+      barriers: 16,
+      lock_sets: 16,
+      lock_ways: 2,
+      sync_words: 256
   };
 
   // ---------------------------------------------------------------------------
@@ -326,13 +374,17 @@ package cmg_pkg;
     return cmg_lock_slice_hash(lock_addr) & SliceIdW'(cfg.num_slices - 1);
   endfunction
 
-  function automatic logic [LockSetW-1:0] cmg_lock_set(logic [LockAddrW-1:0] lock_addr);
+  // the set folds the lock word without its 3 low bits into log2(lock_sets) bits
+  function automatic logic [LockSetW-1:0] cmg_lock_set(cmg_cfg_t cfg,
+                                                       logic [LockAddrW-1:0] lock_addr);
     logic [ LockSetW-1:0] fold;
     logic [LockAddrW-7:0] upper;
+    int unsigned          width;
+    width = cmg_clog2(cfg.lock_sets);
     upper = lock_addr[LockAddrW-1:6];
     fold  = '0;
-    for (int unsigned i = 0; i < LockAddrW - 6; i += LockSetW) begin
-      fold ^= LockSetW'(upper >> i);
+    for (int unsigned i = 0; i < LockAddrW - 6; i++) begin
+      fold[i%width] ^= upper[i];
     end
     return fold;
   endfunction

@@ -125,7 +125,7 @@ module cmg_qlock_home #(
     s0_op.word = s0_payload.lock_addr[LockAddrW-1:3];
     s0_op.poison = s0_payload.poison;
     s0_op.wait_cycles = s0_payload.wait_cycles;
-    s0_op.set = cmg_lock_set(s0_payload.lock_addr);
+    s0_op.set = cmg_lock_set(Cfg, s0_payload.lock_addr);
   end
 
   // lock table

@@ -332,7 +332,7 @@ module tb_header;
     if (32'(cmg_lock_slice(CmgCfgLarge, address)) != (reference_hash & 7)) begin
       fail($sformatf("large-build slice of 0x%010h", address));
     end
-    if (32'(cmg_lock_set(address)) != reference_set) begin
+    if (32'(cmg_lock_set(CmgCfgSmall, address)) != reference_set) begin
       fail($sformatf("set of 0x%010h", address));
     end
   endtask
@@ -343,11 +343,11 @@ module tb_header;
     // worked examples of the interface text
     if (cmg_lock_slice_hash(
             40'h1040
-        ) != 0 || cmg_lock_set(
+        ) != 0 || cmg_lock_set(CmgCfgSmall,
             40'h1040
         ) != 65 || cmg_lock_slice_hash(
             40'h4040
-        ) != 5 || cmg_lock_set(
+        ) != 5 || cmg_lock_set(CmgCfgSmall,
             40'h4040
         ) != 0) begin
       fail("documented hash examples");

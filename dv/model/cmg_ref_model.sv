@@ -829,7 +829,7 @@ module cmg_ref_model #(
     for (int unsigned i = 0; i < 2000; i++) begin
       logic [LockAddrW-1:0] a;
       a = {$urandom, $urandom} & 40'hff_ffff_fff8;
-      if (slice_hash(a) != cmg_lock_slice_hash(a) || lock_set(a) != cmg_lock_set(a)) begin
+      if (slice_hash(a) != cmg_lock_slice_hash(a) || lock_set(a) != cmg_lock_set(Cfg, a)) begin
         fail($sformatf("package hash differs from the documented one at %s", hex(a)));
         break;
       end

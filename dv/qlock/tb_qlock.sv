@@ -148,7 +148,7 @@ module tb_qlock;
     expect_t                     item;
     expect_err_t                 record;
     key  = {addr[LockAddrW-1:3], 3'b000};
-    set  = int'(cmg_lock_set(addr));
+    set  = int'(cmg_lock_set(Cfg, addr));
     next = int'(tag) % NumNext;
     if (set_unsettled[set]) begin
       fail($sformatf("test touches set %0d before its eviction record arrived", set));
@@ -218,7 +218,7 @@ module tb_qlock;
     logic [LockAddrW-1:0] key;
     int                   set;
     key = {addr[LockAddrW-1:3], 3'b000};
-    set = int'(cmg_lock_set(addr));
+    set = int'(cmg_lock_set(Cfg, addr));
     if (set_unsettled[set]) begin
       fail($sformatf("test touches set %0d before its eviction record arrived", set));
     end
@@ -299,7 +299,7 @@ module tb_qlock;
     cmg_lock_req_t lock;
     lock = cmg_lock_req_t'(flit.payload);
     return (flit.hdr.mtype == MsgAcq || flit.hdr.mtype == MsgRel) &&
-        set_unsettled[int'(cmg_lock_set(
+        set_unsettled[int'(cmg_lock_set(Cfg, 
         lock.lock_addr
     ))];
   endfunction
@@ -562,7 +562,7 @@ module tb_qlock;
     do begin
       addr = {$urandom, $urandom};
       addr[2:0] = 3'b000;
-    end while (int'(cmg_lock_set(
+    end while (int'(cmg_lock_set(Cfg, 
         addr
     )) != set || locks.exists(
         addr

@@ -26,10 +26,15 @@ module cmg_qlock_home #(
 
   import cmg_pkg::*;
 
+  localparam int unsigned Sets = Cfg.lock_sets;
+  localparam int unsigned Ways = Cfg.lock_ways;
+  localparam int unsigned SetW = Sets > 1 ? $clog2(Sets) : 1;
+  localparam int unsigned WayW = Ways > 1 ? $clog2(Ways) : 1;
   localparam int unsigned WordW = LockAddrW - 3;
-  localparam int unsigned WayW = $clog2(LockWays);
-  localparam int unsigned SweepRows = LockSets / 2;
-  localparam int unsigned SweepW = $clog2(SweepRows);
+  // a sweep write clears one row of every 128-row bank of the table
+  localparam int unsigned RamBankRows = 128;
+  localparam int unsigned SweepRows = Sets < RamBankRows ? Sets : RamBankRows;
+  localparam int unsigned SweepW = SweepRows > 1 ? $clog2(SweepRows) : 1;
   localparam int unsigned OutDepth = 6;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned InFlightW = OutCountW + 1;
@@ -44,9 +49,9 @@ module cmg_qlock_home #(
     logic               poisoned;
   } entry_t;
 
-  typedef entry_t [LockWays-1:0] set_t;
+  typedef entry_t [Ways-1:0] set_t;
 
-  localparam int unsigned SetW = $bits(set_t);
+  localparam int unsigned RowW = $bits(set_t);
 
   typedef enum logic [2:0] {
     OpAcq,
@@ -63,7 +68,7 @@ module cmg_qlock_home #(
     logic [WordW-1:0]    word;
     logic                poison;
     logic [StatW-1:0]    wait_cycles;
-    logic [LockSetW-1:0] set;
+    logic [SetW-1:0]     set;
   } op_t;
 
   typedef struct packed {
@@ -125,18 +130,18 @@ module cmg_qlock_home #(
     s0_op.word = s0_payload.lock_addr[LockAddrW-1:3];
     s0_op.poison = s0_payload.poison;
     s0_op.wait_cycles = s0_payload.wait_cycles;
-    s0_op.set = cmg_lock_set(Cfg, s0_payload.lock_addr);
+    s0_op.set = SetW'(cmg_lock_set(Cfg, s0_payload.lock_addr));
   end
 
   // lock table
-  logic                ram_we;
-  logic [LockSetW-1:0] ram_waddr;
-  set_t                ram_wdata;
-  logic [    SetW-1:0] ram_rdata;
+  logic            ram_we;
+  logic [SetW-1:0] ram_waddr;
+  set_t            ram_wdata;
+  logic [RowW-1:0] ram_rdata;
 
   cmg_ram_1r1w #(
-      .Depth(LockSets),
-      .Width(SetW)
+      .Depth(Sets),
+      .Width(RowW)
   ) u_table (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -169,16 +174,16 @@ module cmg_qlock_home #(
   end
 
   // decide stage and bypass registers
-  logic                s2_valid_q;
-  op_t                 s2_q;
-  set_t                s2_stored_q;
-  logic                s2_from_w1_q;
-  logic                s2_from_w2_q;
-  logic                w1_valid_q;
-  logic [LockSetW-1:0] w1_set_q;
-  set_t                w1_data_q;
-  set_t                w2_data_q;
-  set_t                next_set;
+  logic            s2_valid_q;
+  op_t             s2_q;
+  set_t            s2_stored_q;
+  logic            s2_from_w1_q;
+  logic            s2_from_w2_q;
+  logic            w1_valid_q;
+  logic [SetW-1:0] w1_set_q;
+  set_t            w1_data_q;
+  set_t            w2_data_q;
+  set_t            next_set;
 
   // The table returns the old row when it is written at the read edge, so the
   // results of the two operations ahead are bypassed from registers.
@@ -208,9 +213,9 @@ module cmg_qlock_home #(
 
   // decide stage
   set_t                    current;
-  logic     [LockWays-1:0] hit;
-  logic     [LockWays-1:0] free;
-  logic     [LockWays-1:0] evictable;
+  logic     [    Ways-1:0] hit;
+  logic     [    Ways-1:0] free;
+  logic     [    Ways-1:0] evictable;
   logic     [    WayW-1:0] hit_way;
   logic     [    WayW-1:0] free_way;
   logic     [    WayW-1:0] evict_way;
@@ -238,7 +243,7 @@ module cmg_qlock_home #(
   end
 
   always_comb begin
-    for (int unsigned way = 0; way < LockWays; way++) begin
+    for (int unsigned way = 0; way < Ways; way++) begin
       hit[way] = current[way].valid && current[way].word == s2_q.word;
       free[way] = !current[way].valid;
       evictable[way] = current[way].valid && current[way].poisoned && !current[way].tail_valid;
@@ -250,7 +255,7 @@ module cmg_qlock_home #(
     hit_way   = '0;
     free_way  = '0;
     evict_way = '0;
-    for (int way = LockWays - 1; way >= 0; way--) begin
+    for (int way = Ways - 1; way >= 0; way--) begin
       if (hit[way]) begin
         hit_way = WayW'(way);
       end
@@ -344,7 +349,7 @@ module cmg_qlock_home #(
   always_comb begin
     if (sweep_active_q) begin
       ram_we = 1'b1;
-      ram_waddr = LockSetW'(sweep_row_q);
+      ram_waddr = SetW'(sweep_row_q);
       ram_wdata = '0;
     end else begin
       ram_we = table_write;
@@ -517,13 +522,13 @@ module cmg_qlock_home #(
 
   assign decide_checks = s2_valid_q && is_table_op(s2_q.op);
 
-  for (genvar first = 0; first < LockWays; first++) begin : gen_way_checks
+  for (genvar first = 0; first < Ways; first++) begin : gen_way_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         decide_checks |-> !next_set[first].valid || next_set[first].poisoned ||
         next_set[first].tail_valid)
     else $error("valid unpoisoned lock entry without TAIL");
 
-    for (genvar second = first + 1; second < LockWays; second++) begin : gen_pair
+    for (genvar second = first + 1; second < Ways; second++) begin : gen_pair
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           decide_checks |-> !(next_set[first].valid && next_set[second].valid &&
           next_set[first].word == next_set[second].word))

@@ -1,12 +1,15 @@
-module tb_qlock;
+module tb_qlock #(
+    parameter bit Reduced = 1'b0
+);
 
   import cmg_pkg::*;
 
-  localparam cmg_cfg_t Cfg = CmgCfgSmall;
+  localparam cmg_cfg_t Cfg = Reduced ? CmgCfgReduced : CmgCfgSmall;
+  localparam int unsigned Sets = Cfg.lock_sets;
+  localparam int unsigned Ways = Cfg.lock_ways;
   localparam cmg_node_t SliceNode = 6'o11;
-  localparam int unsigned SetBudget = 4;
   localparam int unsigned LatencyBudget = 4;
-  localparam int unsigned SweepCycles = 128;
+  localparam int unsigned SweepCycles = Sets < 128 ? Sets : 128;
   localparam int unsigned ErrQueueDepth = 4;
 
   // clock, reset and watchdog
@@ -78,6 +81,18 @@ module tb_qlock;
     return node;
   endfunction
 
+  // lock_addr[39:6] folded into log2(Sets) bits, bit i onto bit i mod log2(Sets)
+  function automatic int set_of(logic [LockAddrW-1:0] addr);
+    int width;
+    int set;
+    width = $clog2(Sets);
+    set   = 0;
+    for (int bit_index = 6; bit_index < LockAddrW; bit_index++) begin
+      set ^= int'(addr[bit_index]) << ((bit_index - 6) % width);
+    end
+    return set;
+  endfunction
+
   // reference model of the home
 
   typedef struct {
@@ -106,12 +121,12 @@ module tb_qlock;
     int                   tile;
     int                   set;
     int                   count;
-    logic [LockAddrW-1:0] candidate[LockWays];
+    logic [LockAddrW-1:0] candidate[Ways];
   } expect_err_t;
 
   lock_t       locks            [logic      [LockAddrW-1:0]];
-  int          set_used         [LockSets];
-  bit          set_unsettled    [LockSets];
+  int          set_used         [Sets];
+  bit          set_unsettled    [Sets];
   expect_t     expect_fwd       [       $];
   expect_t     expect_home      [       $];
   expect_t     expect_local     [       $];
@@ -148,7 +163,7 @@ module tb_qlock;
     expect_t                     item;
     expect_err_t                 record;
     key  = {addr[LockAddrW-1:3], 3'b000};
-    set  = int'(cmg_lock_set(Cfg, addr));
+    set  = set_of(addr);
     next = int'(tag) % NumNext;
     if (set_unsettled[set]) begin
       fail($sformatf("test touches set %0d before its eviction record arrived", set));
@@ -172,7 +187,7 @@ module tb_qlock;
       locks[key].poisoned   = 1'b0;
       return;
     end
-    if (set_used[set] == LockWays) begin
+    if (set_used[set] == Ways) begin
       record.tile  = tile;
       record.set   = set;
       record.count = 0;
@@ -218,7 +233,7 @@ module tb_qlock;
     logic [LockAddrW-1:0] key;
     int                   set;
     key = {addr[LockAddrW-1:3], 3'b000};
-    set = int'(cmg_lock_set(Cfg, addr));
+    set = set_of(addr);
     if (set_unsettled[set]) begin
       fail($sformatf("test touches set %0d before its eviction record arrived", set));
     end
@@ -299,9 +314,7 @@ module tb_qlock;
     cmg_lock_req_t lock;
     lock = cmg_lock_req_t'(flit.payload);
     return (flit.hdr.mtype == MsgAcq || flit.hdr.mtype == MsgRel) &&
-        set_unsettled[int'(cmg_lock_set(Cfg, 
-        lock.lock_addr
-    ))];
+        set_unsettled[set_of(lock.lock_addr)];
   endfunction
 
   task automatic send(cmg_msg_e mtype, int tile, int tag, logic [LockAddrW-1:0] addr = '0,
@@ -557,16 +570,13 @@ module tb_qlock;
     repeat (margin) @(posedge clk);
   endtask
 
+  // set numbers of the tests wrap at a smaller table
   function automatic logic [LockAddrW-1:0] lock_in_set(int set);
     logic [LockAddrW-1:0] addr;
     do begin
       addr = {$urandom, $urandom};
       addr[2:0] = 3'b000;
-    end while (int'(cmg_lock_set(Cfg, 
-        addr
-    )) != set || locks.exists(
-        addr
-    ));
+    end while (set_of(addr) != set % Sets || locks.exists(addr));
     return addr;
   endfunction
 
@@ -599,7 +609,7 @@ module tb_qlock;
   task automatic test_grant();
     logic [LockAddrW-1:0] addr;
     for (int i = 0; i < 8; i++) begin
-      addr = lock_in_set($urandom_range(LockSets - 1));
+      addr = lock_in_set($urandom_range(Sets - 1));
       send(MsgAcq, i, i % NumNext, addr);
       drain();
     end
@@ -641,11 +651,11 @@ module tb_qlock;
   endtask
 
   task automatic test_poison();
-    logic [LockAddrW-1:0] addr[6];
-    for (int i = 0; i < 6; i++) begin
+    logic [LockAddrW-1:0] addr[Ways+2];
+    for (int i = 0; i < Ways + 2; i++) begin
       addr[i] = lock_in_set(99);
     end
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < Ways; i++) begin
       send(MsgAcq, i, i, addr[i]);
       send(MsgRel, i, i, addr[i], 1'b1);
     end
@@ -655,11 +665,11 @@ module tb_qlock;
     drain();
     send(MsgRel, 7, 2, addr[0], 1'b1);
     drain();
-    send(MsgAcq, 8, 4, addr[4]);
+    send(MsgAcq, 8, 4, addr[Ways]);
     drain();
-    send(MsgAcq, 9, 5, addr[5]);
+    send(MsgAcq, 9, 5, addr[Ways+1]);
     drain();
-    for (int i = 0; i < 6; i++) begin
+    for (int i = 0; i < Ways + 2; i++) begin
       send(MsgAcq, 11, i, addr[i]);
       drain();
     end
@@ -669,18 +679,18 @@ module tb_qlock;
   endtask
 
   task automatic test_nack();
-    logic [LockAddrW-1:0] addr[5];
-    for (int i = 0; i < 5; i++) begin
+    logic [LockAddrW-1:0] addr[Ways+1];
+    for (int i = 0; i < Ways + 1; i++) begin
       addr[i] = lock_in_set(42);
     end
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < Ways; i++) begin
       send(MsgAcq, i, 0, addr[i]);
     end
-    send(MsgAcq, 4, 1, addr[4]);
+    send(MsgAcq, Ways, 1, addr[Ways]);
     drain();
-    send(MsgAcq, 4, 1, addr[4]);
-    send(MsgRel, 2, 0, addr[2]);
-    send(MsgAcq, 4, 1, addr[4]);
+    send(MsgAcq, Ways, 1, addr[Ways]);
+    send(MsgRel, Ways - 1, 0, addr[Ways-1]);
+    send(MsgAcq, Ways, 1, addr[Ways]);
     drain();
     if (model_nacks != 2) begin
       fail($sformatf("expected two NACKs in the model, got %0d", model_nacks));
@@ -694,7 +704,7 @@ module tb_qlock;
     int                   kind;
     for (int s = 0; s < sets; s++) begin
       int set;
-      set = $urandom_range(LockSets - 1);
+      set = $urandom_range(Sets - 1);
       for (int i = 0; i < locks_per_set; i++) begin
         pool.push_back(lock_in_set(set));
       end
@@ -801,8 +811,8 @@ module tb_qlock;
 
   // requests sent during the sweep wait, then four locks per set are all granted
   task automatic test_sweep();
-    for (int set = 0; set < LockSets; set++) begin
-      for (int way = 0; way < LockWays; way++) begin
+    for (int set = 0; set < Sets; set++) begin
+      for (int way = 0; way < Ways; way++) begin
         send(MsgAcq, (set + way) % Cfg.num_tiles, way, lock_in_set(set));
       end
     end
@@ -821,8 +831,8 @@ module tb_qlock;
   endtask
 
   task automatic test_latency();
-    logic [LockAddrW-1:0] addr[5];
-    for (int i = 0; i < 5; i++) begin
+    logic [LockAddrW-1:0] addr[Ways+1];
+    for (int i = 0; i < Ways + 1; i++) begin
       addr[i] = lock_in_set(77);
     end
     measure_latency = 1'b1;
@@ -830,7 +840,7 @@ module tb_qlock;
     measure(MsgAcq, 2, 2, addr[0]);
     measure(MsgRel, 1, 1, addr[0]);
     measure(MsgRel, 2, 2, addr[0]);
-    for (int i = 1; i < 5; i++) begin
+    for (int i = 1; i < Ways + 1; i++) begin
       measure(MsgAcq, 3, i, addr[i]);
     end
     measure(MsgAcq, 4, 0, addr[0]);
@@ -850,9 +860,9 @@ module tb_qlock;
 
   // only the first records fit while err_ready is low, later ones are dropped
   task automatic test_err_drop();
-    logic [LockAddrW-1:0] held [3];
+    logic [LockAddrW-1:0] held [Ways-1];
     logic [LockAddrW-1:0] addr;
-    for (int i = 0; i < 3; i++) begin
+    for (int i = 0; i < Ways - 1; i++) begin
       held[i] = lock_in_set(150);
       send(MsgAcq, i, 0, held[i]);
     end

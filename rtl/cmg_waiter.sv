@@ -20,9 +20,9 @@ module cmg_waiter #(
 
   import cmg_pkg::*;
 
-  localparam int unsigned Entries = 256;
+  localparam int unsigned Entries = Cfg.waiter_entries;
   localparam int unsigned IndexW = $clog2(Entries);
-  localparam int unsigned WordW = SliceSyncAddrW - 3;
+  localparam int unsigned WordW = $clog2(Cfg.sync_words);
   localparam int unsigned NumKeys = 3;
   localparam int unsigned NumFences = 2;
   localparam int unsigned InDepth = 16;
@@ -609,6 +609,14 @@ module cmg_waiter #(
 
   // assertions
 `ifndef SYNTHESIS
+  initial begin
+    assert (Entries >= 2 && (Entries & (Entries - 1)) == 0)
+    else $fatal(1, "waiter_entries must be a power of two");
+    assert (Cfg.sync_words >= 2 && Cfg.sync_words <= SliceSyncBytes / 8 &&
+        (Cfg.sync_words & (Cfg.sync_words - 1)) == 0)
+    else $fatal(1, "sync_words must be a power of two up to 2048");
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_op_valid_i |-> in_ready)
   else $error("waiter input queue overflow");
 

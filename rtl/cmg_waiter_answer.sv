@@ -1,9 +1,9 @@
 module cmg_waiter_answer #(
     parameter cmg_pkg::cmg_cfg_t Cfg = cmg_pkg::CmgCfgSmall,
     parameter type rsp_flit_t = cmg_pkg::cmg_rsp_flit_t,
-    parameter int unsigned Entries = 256,
+    parameter int unsigned Entries = Cfg.waiter_entries,
     parameter int unsigned IndexW = $clog2(Entries),
-    parameter int unsigned WordW = cmg_pkg::SliceSyncAddrW - 3,
+    parameter int unsigned WordW = $clog2(Cfg.sync_words),
     parameter int unsigned FullDepth = 16,
     parameter int unsigned FullCountW = $clog2(FullDepth + 1)
 ) (
@@ -41,6 +41,7 @@ module cmg_waiter_answer #(
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned MarkerW = TileIdW + 1;
+  localparam int unsigned SliceWordW = SliceSyncAddrW - 3;
 
   typedef struct packed {
     logic [TileIdW-1:0] tile;
@@ -258,7 +259,9 @@ module cmg_waiter_answer #(
   always_comb begin
     wake_info = '0;
     wake_info.size64 = wake_size64_i[o1_index_q];
-    wake_info.sync_addr = {slice_id_i, word_i[o1_index_q], wake_half_i[o1_index_q], 2'b00};
+    wake_info.sync_addr = {
+      slice_id_i, SliceWordW'(word_i[o1_index_q]), wake_half_i[o1_index_q], 2'b00
+    };
 
     payload = '0;
     payload.status = o1_full_q ? StFull : StOk;

@@ -1,11 +1,15 @@
-module tb_waiter;
+module tb_waiter #(
+    parameter bit Reduced = 1'b0
+);
 
   import cmg_pkg::*;
 
-  localparam cmg_cfg_t Cfg = CmgCfgLarge;
+  localparam cmg_cfg_t Cfg = Reduced ? CmgCfgReduced : CmgCfgLarge;
   localparam cmg_node_t SliceNode = 6'o11;
   localparam int unsigned SliceId = 0;
-  localparam int unsigned Entries = 256;
+  localparam int unsigned Entries = Cfg.waiter_entries;
+  localparam int unsigned Words = Cfg.sync_words;
+  localparam int unsigned RateCount = Entries < 64 ? Entries : 64;
   localparam int unsigned Slack = 8;
   // cycles between an operation at the port and its table update when nothing
   // waits ahead of it, used to bound the wait samples
@@ -187,7 +191,8 @@ module tb_waiter;
     cmg_wake_info_t info;
     op_seq++;
     lanes = lanes_of(item.size64, item.sync_addr);
-    word  = int'(item.sync_addr[13:3]);
+    // word index bits above the implemented words are ignored
+    word  = int'(item.sync_addr[13:3]) % Words;
     unique case (item.kind)
       WaitOpRecord: begin
         waiter_t entry;
@@ -212,7 +217,7 @@ module tb_waiter;
         found = 1'b0;
         info = '0;
         info.size64 = item.size64;
-        info.sync_addr = item.sync_addr;
+        info.sync_addr = addr_of(word, int'(item.sync_addr[2]));
         for (int i = 0; i < waiting.size(); i++) begin
           if (waiting[i].word == word && (waiting[i].lanes & lanes) != 0) begin
             found = 1'b1;
@@ -597,7 +602,7 @@ module tb_waiter;
     wake(40, 3, WakeAll);
   endtask
 
-  // 256 waiters fill the table, then every further record answers FULL
+  // waiters fill the table, then every further record answers FULL
   task automatic test_full();
     for (int i = 0; i < Entries; i++) begin
       record(i % 16, i / 16, 100 + i % 5, 1 + i % 3);
@@ -754,12 +759,12 @@ module tb_waiter;
   task automatic test_rate();
     ready_percent = 100;
     gap_percent = 0;
-    for (int i = 0; i < 64; i++) begin
+    for (int i = 0; i < RateCount; i++) begin
       record(i % 16, i / 16, 90, 1 + i % 3);
     end
     drain();
     wake(90, 3, WakeAll);
-    check_burst(64, 64, "wake-all");
+    check_burst(RateCount, RateCount, "wake-all");
 
     for (int i = 0; i < 32; i++) begin
       record(i % 16, 8 + i / 16, 100 + i, 1 + i % 3);
@@ -812,6 +817,27 @@ module tb_waiter;
     wake(55, 1, WakeOne, 8, 1'b1);
   endtask
 
+  // Word indices that differ only above the implemented words name one word,
+  // so waiters recorded under one address are woken through its aliases.
+  task automatic test_alias();
+    if (Words * 2 > 2048) begin
+      fail("the alias test needs a preset with fewer sync words");
+    end
+    for (int i = 0; i < 6; i++) begin
+      record(i, i, 7 + (i % 3) * Words, 1 + i % 3);
+    end
+    record(6, 6, 8 + Words, 3);
+    wake(7 + Words, 1, WakeOne);
+    wake(7 + 2 * Words, 2, WakeOne);
+    wake(7, 3, WakeOne);
+    wake(8, 3, WakeOne);
+    drain();
+    if (waiting.size() != 3) begin
+      fail($sformatf("%0d waiters left after the aliased wakes, expected 3", waiting.size()));
+    end
+    wake(7 + 3 * Words, 3, WakeAll);
+  endtask
+
   // main
 
   initial begin
@@ -853,6 +879,7 @@ module tb_waiter;
       "waiter_room": test_room();
       "waiter_rate": test_rate();
       "waiter_purge_return": test_purge_return();
+      "waiter_alias": test_alias();
       "waiter_random": test_random(4000, 6, 50, 12);
       "waiter_random_wide": begin
         gap_percent = 0;

@@ -4,13 +4,9 @@ package cmg_amo_pkg;
   localparam int unsigned SecdedDataW = 64;
   localparam int unsigned SecdedCheckW = 8;
 
-  // sync memory geometry per slice
-  localparam int unsigned SyncWords = 2048;
-  localparam int unsigned SyncWordW = 11;
+  // check bits of eight words share one 64-bit row of the check memory
   localparam int unsigned CheckLanes = 8;
   localparam int unsigned CheckLaneW = 3;
-  localparam int unsigned CheckRows = SyncWords / CheckLanes;
-  localparam int unsigned CheckRowW = SyncWordW - CheckLaneW;
 
   typedef logic [SecdedDataW-1:0][SecdedCheckW-1:0] secded_columns_t;
   typedef logic [SecdedCheckW-1:0][SecdedDataW-1:0] secded_rows_t;

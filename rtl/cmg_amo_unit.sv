@@ -29,7 +29,11 @@ module cmg_amo_unit #(
   import cmg_amo_pkg::*;
 
   localparam int unsigned WordLsb = 3;
-  localparam int unsigned SweepRows = 128;
+  // word index bits above the implemented words are ignored, so those addresses alias
+  localparam int unsigned SyncWords = Cfg.sync_words;
+  localparam int unsigned SyncWordW = $clog2(SyncWords);
+  localparam int unsigned CheckRowW = SyncWordW - CheckLaneW;
+  localparam int unsigned SweepRows = SyncWords < 128 ? SyncWords : 128;
   localparam int unsigned SweepW = $clog2(SweepRows);
   localparam int unsigned OutDepth = 6;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
@@ -161,11 +165,11 @@ module cmg_amo_unit #(
   logic [SyncWordW-1:0] s0_word;
 
   assign s1_memory = s1_valid_q && is_memory_op(s1_q.kind);
-  assign s1_word = s1_q.sync_addr[SliceSyncAddrW-1:WordLsb];
+  assign s1_word = s1_q.sync_addr[WordLsb+:SyncWordW];
   assign req_ready_o = !sweep_active_q && room_q && wait_room_i && !hold_valid_q;
   assign accept = req_valid_i && req_ready_o;
   assign same_word_ahead = accept && is_memory_op(req_op.kind) && s1_memory &&
-      req_op.sync_addr[SliceSyncAddrW-1:WordLsb] == s1_word;
+      req_op.sync_addr[WordLsb+:SyncWordW] == s1_word;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -184,7 +188,7 @@ module cmg_amo_unit #(
   assign issue = hold_valid_q || (accept && !same_word_ahead);
   assign s0_op = hold_valid_q ? hold_q : req_op;
   assign s0_memory = is_memory_op(s0_op.kind);
-  assign s0_word = s0_op.sync_addr[SliceSyncAddrW-1:WordLsb];
+  assign s0_word = s0_op.sync_addr[WordLsb+:SyncWordW];
 
   // sync memory, data and check bits in separate macros
   logic                 data_we;
@@ -214,7 +218,7 @@ module cmg_amo_unit #(
   );
 
   cmg_ram_1r1w #(
-      .Depth(CheckRows),
+      .Depth(SyncWords / CheckLanes),
       .Width(DataW)
   ) u_check (
       .clk_i         (clk_i),
@@ -252,7 +256,7 @@ module cmg_amo_unit #(
   // the stages ahead move one step before this request reads its operand
   always_comb begin
     s0_select = '0;
-    if (s2_memory && s2_q.sync_addr[SliceSyncAddrW-1:WordLsb] == s0_word) begin
+    if (s2_memory && s2_q.sync_addr[WordLsb+:SyncWordW] == s0_word) begin
       s0_select[FromEncode] = 1'b1;
     end else if (s3_valid_q && s3_q.word == s0_word) begin
       s0_select[FromWrite] = 1'b1;
@@ -347,7 +351,7 @@ module cmg_amo_unit #(
   logic [    DataW-1:0] old_value;
   logic [SyncWordW-1:0] s2_word;
 
-  assign s2_word = s2_q.sync_addr[SliceSyncAddrW-1:WordLsb];
+  assign s2_word = s2_q.sync_addr[WordLsb+:SyncWordW];
   assign half = s2_q.sync_addr[2];
 
   cmg_amo_alu u_alu (
@@ -376,7 +380,7 @@ module cmg_amo_unit #(
   assign s2_write = s2_memory && !s2_fatal_q && (s2_corrected_q || s2_q.op != AmoLoad);
   assign inject = s2_write && csr_cfg_i.ecc_arm && !inject_used_q && cmg_sync_slice(
       csr_cfg_i.ecc_addr
-  ) == slice_id_i && csr_cfg_i.ecc_addr[SliceSyncAddrW-1:WordLsb] == s2_word;
+  ) == slice_id_i && csr_cfg_i.ecc_addr[WordLsb+:SyncWordW] == s2_word;
 
   // the arm bit is used once and stays used until the CSR block clears it
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -674,6 +678,12 @@ module cmg_amo_unit #(
 
   // assertions
 `ifndef SYNTHESIS
+  initial begin
+    assert (SyncWords >= 2 * CheckLanes && SyncWords <= SliceSyncBytes / 8 &&
+        (SyncWords & (SyncWords - 1)) == 0)
+    else $fatal(1, "sync_words must be a power of two from 16 to 2048");
+  end
+
   logic [SlackW-1:0] to_waiter;
 
   assign to_waiter = SlackW'(hold_valid_q) + SlackW'(s1_valid_q) + SlackW'(s2_valid_q) +

@@ -518,6 +518,11 @@ module cmg_qlock_home #(
 
   // assertions
 `ifndef SYNTHESIS
+  initial begin
+    assert (Sets >= 2 && Sets <= 2 ** LockSetW && (Sets & (Sets - 1)) == 0 && Ways >= 1)
+    else $fatal(1, "lock_sets must be a power of two from 2 to 256, and lock_ways at least 1");
+  end
+
   logic decide_checks;
 
   assign decide_checks = s2_valid_q && is_table_op(s2_q.op);

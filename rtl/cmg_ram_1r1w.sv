@@ -36,8 +36,8 @@ module cmg_ram_1r1w #(
     logic [  PaddedW-1:0] wmask_padded;
     logic [  PaddedW-1:0] bank_rdata   [Banks];
 
-    assign read_row = raddr_i[MacroRowW-1:0];
-    assign write_row = waddr_i[MacroRowW-1:0];
+    assign read_row = MacroRowW'(raddr_i);
+    assign write_row = MacroRowW'(waddr_i);
     assign wdata_padded = PaddedW'(wdata_i);
     assign wmask_padded = PaddedW'(wmask_i);
 

@@ -1,13 +1,16 @@
-module tb_amo;
+module tb_amo #(
+    parameter bit Reduced = 1'b0
+);
 
   import cmg_pkg::*;
 
-  localparam cmg_cfg_t Cfg = CmgCfgSmall;
+  localparam cmg_cfg_t Cfg = Reduced ? CmgCfgReduced : CmgCfgSmall;
   localparam int unsigned SliceId = 1;
   localparam cmg_node_t SliceNode = 6'o22;
   localparam int unsigned HomeTile = 10;
-  localparam int unsigned Words = 2048;
-  localparam int unsigned SweepCycles = 128;
+  localparam int unsigned Words = Cfg.sync_words;
+  localparam int unsigned AddressWords = SliceSyncBytes / 8;
+  localparam int unsigned SweepCycles = Words < 128 ? Words : 128;
   localparam int unsigned CodeBits = 72;
 
   // clock, reset and watchdog
@@ -240,7 +243,8 @@ module tb_amo;
     expect_rsp_t         marker;
     amo  = cmg_amo_req_t'(flit.payload);
     tile = int'(flit.hdr.src);
-    word = int'(amo.sync_addr[13:3]);
+    // word index bits above the implemented words are ignored
+    word = int'(amo.sync_addr[13:3]) % Words;
     half = amo.sync_addr[2];
     case (flit.hdr.mtype)
       MsgAmo, MsgWait: begin
@@ -315,10 +319,19 @@ module tb_amo;
   int            gap_percent;
   int            ready_percent;
   int            room_percent;
+  int            alias_percent;
   bit            req_taken;
   longint        req_count;
   longint        first_req_cycle;
   longint        last_req_cycle;
+
+  // at a preset with fewer words, some requests name a word through an alias
+  function automatic int alias_of(int word);
+    if ($urandom_range(99) >= alias_percent) begin
+      return word;
+    end
+    return word + Words * $urandom_range(AddressWords / Words - 1);
+  endfunction
 
   function automatic cmg_req_flit_t make_req(cmg_msg_e mtype, int tile, int tag, int word, bit half,
                                              bit size64, cmg_amo_op_e op, cmg_wake_e wake,
@@ -326,7 +339,7 @@ module tb_amo;
     cmg_req_flit_t flit;
     cmg_amo_req_t  amo;
     amo = '0;
-    amo.sync_addr = sync_addr_of(word, size64 ? 1'b0 : half);
+    amo.sync_addr = sync_addr_of(alias_of(word), size64 ? 1'b0 : half);
     amo.op = op;
     amo.size64 = size64;
     amo.wake = wake;
@@ -654,7 +667,7 @@ module tb_amo;
       mask[second] = 1'b1;
     end
     @(negedge clk);
-    csr_cfg.ecc_addr = SyncAddrW'(slice * 16384 + word * 8);
+    csr_cfg.ecc_addr = SyncAddrW'(slice * 16384 + alias_of(word) * 8);
     csr_cfg.ecc_mask = mask;
     @(negedge clk);
     csr_cfg.ecc_arm = 1'b1;
@@ -719,7 +732,7 @@ module tb_amo;
   task automatic random_ops(int count, int pool_size, bit with_others);
     int pool[$];
     for (int i = 0; i < pool_size; i++) begin
-      pool.push_back(pool_size >= Words ? i : $urandom_range(Words - 1));
+      pool.push_back(pool_size >= Words ? i % Words : $urandom_range(Words - 1));
     end
     for (int i = 0; i < count; i++) begin
       int          word;
@@ -1067,6 +1080,7 @@ module tb_amo;
     gap_percent = 0;
     ready_percent = 100;
     room_percent = 100;
+    alias_percent = Words < AddressWords ? 50 : 0;
     req_valid = 1'b0;
     req_flit = '0;
     req_taken = 1'b0;

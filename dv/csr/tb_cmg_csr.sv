@@ -349,6 +349,7 @@ module tb_cmg_csr #(
   int unsigned history_at;
   bit [NumWaitSrcs-1:0] lane_on = '1;
   int big_percent = 10;
+  int small_limit = 300;
   bit records_on;
   int unsigned records_left;
   int unsigned offered;
@@ -376,7 +377,7 @@ module tb_cmg_csr #(
         for (int l = 0; l < NumWaitSrcs; l++) begin
           next.wait_valid[l] = lane_on[l] && $urandom_range(0, 2) == 0;
           next.wait_cycles[l] = $urandom_range(0, 99) < big_percent ? $urandom :
-              32'($urandom_range(0, 300));
+              32'($urandom_range(0, small_limit));
         end
         if (next.acq && model_count[s][0] != '1) model_count[s][0]++;
         if (next.acq_contended && model_count[s][1] != '1) model_count[s][1]++;
@@ -795,6 +796,88 @@ module tb_cmg_csr #(
     read_counters();
   endtask
 
+  // The sum is loaded a few counts below a carry into the high half, a few
+  // below the last high value and a few below saturation, then fed samples of
+  // 0 or 1 while WAIT_SUM_LO and WAIT_SUM_HI are read in pairs.
+  task automatic test_sum_carry();
+    logic [63:0] targets[3] = '{64'h0000_0001_0000_0000, 64'hFFFF_FFFF_0000_0000, '1};
+    logic [31:0] low;
+    logic [31:0] high;
+    logic slverr;
+
+    for (int t = 0; t < 3; t++) begin
+      int unsigned near_before;
+      int unsigned near_after;
+      near_before = 0;
+      near_after  = 0;
+      for (int rep = 0; rep < 24; rep++) begin
+        int unsigned s;
+        logic [11:0] base;
+        logic [63:0] start;
+        logic [63:0] seen_last;
+
+        // a clear also leaves the saturation of the previous round
+        quiet(8);
+        check_access(12'h080, 1'b1, '1, 4'h1);
+        quiet(8);
+        start = targets[t] - 64'($urandom_range(1, 24));
+        for (int g = 0; g < NumSlices; g++) begin
+          model_sum[g] = start;
+          sum_history[g].delete();
+        end
+        poke_value = start;
+        ->poke_sum;
+        #1;
+
+        lane_on = '1;
+        big_percent = 0;
+        small_limit = 1;
+        events_on = 1'b1;
+        s = $urandom_range(0, NumSlices - 1);
+        base = 12'h100 + 12'(s * 12'h40);
+        seen_last = start;
+        for (int pair = 0; pair < 8; pair++) begin
+          bit found;
+          apb_transfer(base + 12'h18, 1'b0, '0, '0, low, slverr);
+          if (slverr) fail("WAIT_SUM_LO read answered PSLVERR");
+          if ($urandom_range(0, 1) == 0) begin
+            logic [31:0] other;
+            apb_transfer(12'h100 + 12'($urandom_range(0, NumSlices - 1) * 12'h40) + 12'h20, 1'b0,
+                         '0, '0, other, slverr);
+          end
+          apb_transfer(base + 12'h1C, 1'b0, '0, '0, high, slverr);
+          if (slverr) fail("WAIT_SUM_HI read answered PSLVERR");
+          found = 1'b0;
+          foreach (sum_history[s][k]) begin
+            if (sum_history[s][k] == {high, low}) found = 1'b1;
+          end
+          if (!found) begin
+            fail($sformatf("slice %0d WAIT_SUM read as %08h_%08h near %016h, a value the sum never held",
+                           s, high, low, targets[t]));
+          end
+          if ({high, low} < seen_last) fail("WAIT_SUM went backwards");
+          seen_last = {high, low};
+          if (t == 2) begin
+            if ({high, low} != '1 && {high, low} >= targets[t] - 64'd8) near_before++;
+            if ({high, low} == '1) near_after++;
+          end else begin
+            if ({high, low} < targets[t] && {high, low} >= targets[t] - 64'd8) near_before++;
+            if ({high, low} >= targets[t] && {high, low} <= targets[t] + 64'd8) near_after++;
+          end
+        end
+      end
+      $display("- WAIT_SUM near %016h: %0d reads in the 8 counts below, %0d at or just above",
+               targets[t], near_before, near_after);
+      if (near_before < 4 || near_after < 4) begin
+        fail($sformatf("too few reads close to %016h on either side", targets[t]));
+      end
+    end
+    big_percent = 10;
+    small_limit = 300;
+    quiet(8);
+    read_counters();
+  endtask
+
   // INIT_STATUS bit 1, and the ECC arm bit cleared by a used injection
   task automatic test_init_ecc();
     logic [31:0] rdata;
@@ -975,6 +1058,7 @@ module tb_cmg_csr #(
       "reset": test_reset();
       "lanes": test_lanes();
       "snapshot": test_snapshot();
+      "sum_carry": test_sum_carry();
       "init_ecc": test_init_ecc();
       default: fail($sformatf("unknown test %s", test));
     endcase

@@ -29,6 +29,29 @@ small  16     4x4    2       (1,1) (2,2)
 large  64     8x8    8       (1,1) (5,1) (3,2) (7,2) (0,5) (4,5) (2,6) (6,6)
 =====  =====  =====  ======  ===============================================
 
+Three presets of ``cmg_cfg_t`` are defined in ``rtl/cmg_pkg.sv``, and only
+the first two are shipped. ``CmgCfgReduced`` has the mesh and slices of the
+small build with smaller home units, and serves unit layouts and formal
+proofs. The home-unit sizes are per slice, except that range entries and the
+held and open limits are per domain:
+
+=======  ==============  =========  =========  ===========  =======  ========  ==========  ==========
+preset   range entries   held       open       group slots  waiters  barriers  lock table  sync words
+=======  ==============  =========  =========  ===========  =======  ========  ==========  ==========
+small    64              32         32         32           256      64        256 x 4     2,048
+large    64              32         32         32           256      64        256 x 4     2,048
+reduced  16              8          8          8            32       16        16 x 2      256
+=======  ==============  =========  =========  ===========  =======  ========  ==========  ==========
+
+The address map keeps its strides at every preset: 4 domains, 64 barrier ids
+and 16 KiB of sync space per slice. A preset that implements fewer barriers
+or sync words ignores the index bits above its count, so barrier ids that
+differ only in those bits name one barrier, and sync addresses that differ
+only in those word-index bits name one word. At the reduced preset, barrier
+ids 64s + 3 and 64s + 19 are the same barrier, and sync bytes s * 16384 + 8
+and s * 16384 + 2056 are the same word. The shipped presets implement the
+full strides, so nothing aliases there.
+
 Tile t is placed at node x = t mod mesh_x, y = t / mesh_x. Every node holds
 one tile, and the nodes listed above also hold a home slice. In the small
 build slices 0 and 1 share nodes with tiles 5 and 10. In the large build
@@ -76,6 +99,18 @@ The slice hash is a 3-bit fold of the lock word A[39:3], and the set is an
 note that A[5:3] take part in the slice hash but not in the set. Examples:
 A = 0x1040 gives slice hash 0 and set 65, and A = 0x4040 gives slice hash 5
 and set 0.
+
+The formula above is for the 256 sets of the shipped presets. A table of S
+sets, S a power of two and k = log2(S), folds A[39:6] into k bits, bit i of
+A[39:6] going onto set bit i mod k:
+
+.. code-block:: text
+
+   set(A)[j] = XOR of A[6 + i] over i = 0 to 33 with i mod k = j
+
+At S = 256 this is the formula above. The 16 sets of the reduced preset take
+A[9:6] ^ A[13:10] ^ ... ^ A[37:34] ^ {2'b00, A[39:38]}, so A = 0x1040 falls
+in set 5.
 
 Top-level ports
 ===============

@@ -393,8 +393,9 @@ checks.
 Lock home pipeline
 ------------------
 
-The lock table has 256 sets of 4 ways, indexed by the set hash of the
-interface specification, and holds the full lock word as its tag. It is read
+The lock table has ``lock_sets`` sets of ``lock_ways`` ways (256 x 4 in
+both shipped builds, 16 x 2 at the reduced preset), indexed by the set hash
+of the interface specification, and holds the full lock word as its tag. It is read
 and written in one pipeline at one request per cycle:
 
 =====  =====================================================================
@@ -416,7 +417,8 @@ passes through the same queues as a marker that is never sent, so it leaves
 only after every earlier answer of the home.
 
 After rst_ni a sweep clears the table, writing one row in every bank per
-cycle (128 cycles). The slice holds queue-lock requests in its input queue
+cycle, which takes the smaller of the set count and 128 cycles (128 in the
+shipped builds, 16 at the reduced preset). The slice holds queue-lock requests in its input queue
 until the sweep ends, which INIT_STATUS bit 0 reports.
 
 Home units
@@ -717,16 +719,19 @@ cycle after reset is taken at once.
 AMO pipeline
 ============
 
-The AMO unit holds the sync memory of its slice, 2,048 words of 64 data bits
-with 8 SECDED check bits each. The data bits are placed in 16 row banks of
-fakeregfile_128x64 macros. The check bytes of eight words share one 64-bit
+The AMO unit holds the sync memory of its slice, ``sync_words`` words of 64
+data bits with 8 SECDED check bits each (2,048 in the shipped builds, 256 at
+the reduced preset). The word index is taken from the low bits of the word
+address, and the address bits above it are ignored. The data bits are placed
+in row banks of fakeregfile_128x64 macros, 16 of them at 2,048 words. The check bytes of eight words share one 64-bit
 row of two further macros and are written through the macro write mask. A
 (72,64) Hsiao code protects each word. Its H matrix is built by a function in
 ``cmg_amo_pkg``, and ``cmg_secded_enc`` and ``cmg_secded_dec`` are the
 encoder and decoder.
 
-After rst_ni a sweep writes zero into one row of every bank per cycle (128
-cycles), and ``init_done_o`` rises when it ends. No request is taken before
+After rst_ni a sweep writes zero into one row of every bank per cycle, for
+the smaller of the word count and 128 cycles, and ``init_done_o`` rises when
+it ends. No request is taken before
 then. AMO, WAIT, WAKE_RETURN and PURGE all pass through one pipeline at one
 operation per cycle:
 
@@ -807,7 +812,11 @@ per cycle in a match stage and a select stage.
 Entries
 -------
 
-The table has 256 entries in flops:
+The table has ``waiter_entries`` entries in flops (256 in the shipped
+builds, 32 at the reduced preset). Field widths below are those of the
+shipped builds. The word field has log2(``sync_words``) bits and the next
+pointer and fences log2(``waiter_entries``) bits, so a waiter keys on the
+same word index as the sync memory and aliased addresses share their lists:
 
 ==========  =====  =============================================================
 field       bits   meaning
@@ -1065,11 +1074,18 @@ array               size          mapping                              macros
 lock table          256 x 196     2 row banks x 4 macros wide          8
 sync memory data    2,048 x 64    16 row banks                         16
 sync memory check   2,048 x 8     256 rows of 8 check bytes, masked    2
+waiter stamps       256 x 32      2 row banks                          2
 ==================  ============  ===================================  ======
 
 A lock-table way is 49 bits (valid, 37-bit word, TAIL valid, 6-bit tile,
 3-bit index, poisoned), so a set of 4 ways is 196 bits. Everything else is
 in flops.
+
+The array sizes follow ``cmg_cfg_t``, and the wrapper chooses macros or
+flops for each array by its size. At the reduced preset only the sync memory
+data (256 x 64, 2 row banks) is in macros, and the lock table (16 x 98), the
+check rows (32 rows of 8 check bytes) and the waiter stamps (32 x 32) are in
+flops.
 
 Resets
 ======

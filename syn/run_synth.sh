@@ -2,7 +2,8 @@
 # syn/run_synth.sh <top module> [noabc|abc]
 # Runs the stock flow to the first floorplan step and writes the timing
 # report to $SYN_WORK/<top module>/<variant>/timing.rpt, SYN_WORK being
-# build/syn unless set.
+# build/syn unless set. SYNTH_PRESET=<preset of cmg_pkg> sets the unit's Cfg
+# parameter, and the variant is then named <variant>_<preset>.
 set -euo pipefail
 
 block=${1:?usage: syn/run_synth.sh <top module> [noabc|abc]}
@@ -20,6 +21,8 @@ esac
 export TMPDIR=/tmp
 
 work=${SYN_WORK:-$root/build/syn}/$block
+preset=${SYNTH_PRESET:+Cfg cmg_pkg::$SYNTH_PRESET}
+variant=$variant${SYNTH_PRESET:+_$SYNTH_PRESET}
 export RESULTS=$work/results/asap7/$block/$variant
 report=$work/$variant
 mkdir -p "$report"
@@ -30,6 +33,7 @@ flow=(make -C "$FLOW_HOME" --no-print-directory
   WORK_HOME="$work"
   FLOW_VARIANT="$variant"
   SYNTH_ARGS="$synth_args"
+  VERILOG_TOP_PARAMS="$preset"
   NUM_CORES=2)
 
 # synthesis and floorplan; the do- target keeps an RTL edit during the run from

@@ -421,6 +421,14 @@ cycle, which takes the smaller of the set count and 128 cycles (128 in the
 shipped builds, 16 at the reduced preset). The slice holds queue-lock requests in its input queue
 until the sweep ends, which INIT_STATUS bit 0 reports.
 
+``syn/run_synth.sh cmg_qlock_home`` gives 8,231 cells and 8 macros at the
+small-build parameters, with a worst setup slack of +967.9 ps (from the
+forward queue to ``fwd_o``) and +1,247.8 ps between registers. At the reduced
+preset (``SYNTH_PRESET=CmgCfgReduced``) the table is in flops, which gives
+15,806 cells, no macros and a worst setup slack of +912.0 ps (from ``req_i``
+through the set hash into the table read register) and +1,358.6 ps between
+registers. The worst hold slack is +3.5 ps and +3.2 ps, on output ports.
+
 Home units
 ==========
 
@@ -933,6 +941,11 @@ unit          cells    macros  worst setup slack   worst hold slack
 cmg_amo_unit  14,965   18      +424.6 ps           -5.2 ps
 cmg_waiter    125,187  2       +950.0 ps           +3.5 ps
 ============  =======  ======  ==================  ==================
+
+At the reduced preset (``SYNTH_PRESET=CmgCfgReduced syn/run_synth.sh
+cmg_waiter``) the waiter has 26,435 cells and no macros, with a worst setup
+slack of +900.1 ps on the path from ``wait_op_valid_i`` to the room flag and
++1,424.4 ps between registers. Its worst hold slack is +3.5 ps.
 
 The setup figure of the AMO unit is the path from ``wait_room_i`` to
 ``req_ready_o``, and the longest register path of the waiter is the purge

@@ -942,10 +942,22 @@ cmg_amo_unit  14,965   18      +424.6 ps           -5.2 ps
 cmg_waiter    125,187  2       +950.0 ps           +3.5 ps
 ============  =======  ======  ==================  ==================
 
-At the reduced preset (``SYNTH_PRESET=CmgCfgReduced syn/run_synth.sh
-cmg_waiter``) the waiter has 26,435 cells and no macros, with a worst setup
-slack of +900.1 ps on the path from ``wait_op_valid_i`` to the room flag and
-+1,424.4 ps between registers. Its worst hold slack is +3.5 ps.
+A rerun of the AMO unit at the small-build parameters after its sizes became
+parameters gave the same cells, macros and slacks. At the reduced preset
+(``SYNTH_PRESET=CmgCfgReduced syn/run_synth.sh <unit>``) the figures are:
+
+============  =======  ======  ==================  ==================
+unit          cells    macros  worst setup slack   worst hold slack
+============  =======  ======  ==================  ==================
+cmg_amo_unit  25,067   2       +401.4 ps           +3.5 ps
+cmg_waiter    26,435   0       +900.1 ps           +3.5 ps
+============  =======  ======  ==================  ==================
+
+The AMO unit has more cells at the reduced preset because its 32 check rows
+are in flops. Its worst setup path is again ``wait_room_i`` to
+``req_ready_o``, and between registers it has +1,217.5 ps. The worst setup
+path of the waiter runs from ``wait_op_valid_i`` to the room flag, and
+between registers it has +1,424.4 ps.
 
 The setup figure of the AMO unit is the path from ``wait_room_i`` to
 ``req_ready_o``, and the longest register path of the waiter is the purge

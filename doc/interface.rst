@@ -471,6 +471,46 @@ while an older compatible group waits for room, every newly begun group waits
 behind it (or gets FULL if its tile holds entries in the domain). An END that
 arrives during a pass schedules one more pass.
 
+A PURGE removes every item and group of its tile in the four domains of the
+slice. Each domain in which it removed a held or a waiting entry gets a wake
+pass, started once every group begun ahead of the PURGE has been decided. A
+group that waited only behind a removed group is therefore granted without a
+further END. A lease expiry releases nothing, so RANGE_END and PURGE are the
+only events that can make a waiting group grantable.
+
+The grant that such an event allows is bounded as in the table below, at zero
+load on the other domains of the slice and with the network taking the
+answer. k is the item count of the granted group and n the number of items
+of the older waiting groups that the pass visits first, one per cycle, so n +
+k is at most 32. At the home slice the count runs from the cycle in which the
+network presents the END or PURGE to the slice to the cycle in which the
+slice presents the RANGE_RSP with OK to the network. The range home takes the
+request one cycle after the slice, so 11 + n + k and 8 + n + k of the counts
+are spent in the range home itself. At the ports, h1 is the hop count from
+the releasing or reset tile to the home and h2 from the home to the waiting
+tile, and the count ends when wake_o of the waiting tile rises for a WAIT
+read held on the window.
+
+=========  ==================  ==========================================
+event      at the home slice   at the ports
+=========  ==================  ==========================================
+RANGE_END  12 + n + k          2(h1 + h2) + 20 + n + k, from the edge at
+                               which the RANGE_END W beat is accepted
+PURGE      9 + n + k           2(h1 + h2) + 15 + n + k, from the cycle in
+                               which the reset tile injects the PURGE
+=========  ==================  ==========================================
+
+The figures at the ports add the tile agent's 2 cycles from a W beat to the
+injection and 2 cycles from the ejection of an answer to wake_o, and the
+network's 2(h + 1) cycles each way, to the count at the home slice. The
+recovery steps that run before a reset tile injects its PURGE are not
+counted. When a PURGE starts passes in several domains, they run lowest
+domain first, and a pass ahead of the waiter's own adds 4 cycles, or 5 plus
+the items it visits when it visits any. The range home's share is measured
+by the unit test range_wake_latency (``make test``), which fails past it. The
+other terms are derived from the budgets of the other units and have not been
+measured together.
+
 The four-core scenario of "C-Lock: Energy- and Performance-Efficient Data
 Synchronization for Multicore Embedded System" (Section 3.5 and its scenario
 table) runs as follows on tiles 0 to 3, one step per row. Tile 1 uses one

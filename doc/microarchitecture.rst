@@ -694,18 +694,40 @@ The capacity block is left as the pass leaves it. A new group that is
 compatible and would fit by count still waits, or answers FULL, while the
 block is set.
 
+With the answer port ready and no other domain pending, a group of k items
+that a pass grants is presented on ``rsp_valid_o`` in the following cycle,
+counted from the cycle in which the END or PURGE is taken at
+``req_i`` as cycle 0. n is the number of items of the older groups that the
+pass visits first.
+
+=========  ==============  ====================================================
+event      grant cycle     path
+=========  ==============  ====================================================
+RANGE_END  11 + n + k      queue 1, input 2, stream 3, compare 4 and 5 (marks
+                           the domain), pass start 6, pick 7, load 8, items
+                           from 9, decision 2 cycles after the last item
+PURGE      8 + n + k       queue 1, input 2 (frees and marks the domains),
+                           pass start 3, then as for RANGE_END
+=========  ==============  ====================================================
+
+A pass of another domain that runs first adds 4 cycles when it visits no
+group, and 5 plus its items otherwise. The unit tests range_wake_latency,
+range_purge_wake and range_purge_wake_2 measure these cycles and fail past
+them.
+
 PURGE
 -----
 
 PURGE is taken when the pipeline is empty and the answer queue has room.
 In one cycle it frees every entry of the tile in all four domains, removes
 its groups from the group tables and marks pass-pending every domain in
-which it held entries. It then pushes a marker into the answer queue. The
-marker is dropped when it reaches the head, and ``purge_done_o`` is raised
-in the next cycle, so every answer accepted before the PURGE has been taken
-by the merge. A PURGE that removes only waiting groups starts no pass, so a
-younger group that waited behind them is looked at again at the next END in
-the domain.
+which it removed a held or a waiting entry. A removed waiting group can be
+all that kept a younger group waiting, so it needs a pass just as a release
+does. The PURGE then pushes a marker into the answer queue. The marker is
+dropped when it reaches the head, and ``purge_done_o`` is raised in the next
+cycle, so every answer accepted before the PURGE has been taken by the
+merge. Because the PURGE waits for an empty pipeline, every group ahead of
+it has been decided when its passes start.
 
 Reset
 -----

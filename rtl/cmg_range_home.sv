@@ -394,17 +394,21 @@ module cmg_range_home #(
   entry_vec_t [Domains-1:0]             purge_vec;
   logic       [Domains-1:0][CountW-1:0] purge_held;
   logic       [Domains-1:0][CountW-1:0] purge_open;
+  logic       [Domains-1:0]             purge_wake;
 
   always_comb begin
     for (int domain = 0; domain < Domains; domain++) begin
       entry_vec_t held_vec;
+      entry_vec_t wait_vec;
       for (int entry = 0; entry < Entries; entry++) begin
         purge_vec[domain][entry] = state_q[domain][entry] != EntryFree &&
             tile_q[domain][entry] == in_q.tile;
         held_vec[entry] = state_q[domain][entry] == EntryHeld;
+        wait_vec[entry] = state_q[domain][entry] == EntryWait;
       end
       purge_held[domain] = count_bits(purge_vec[domain] & held_vec);
       purge_open[domain] = count_bits(purge_vec[domain] & ~held_vec);
+      purge_wake[domain] = |(purge_vec[domain] & (held_vec | wait_vec));
     end
   end
 
@@ -789,9 +793,10 @@ module cmg_range_home #(
       if (end_release) begin
         pass_pending_q[dec_op_q.domain] <= 1'b1;
       end
+      // a removed waiting group may have been all that blocked a younger one
       if (purge_take) begin
         for (int domain = 0; domain < Domains; domain++) begin
-          if (purge_held[domain] != '0) begin
+          if (purge_wake[domain]) begin
             pass_pending_q[domain] <= 1'b1;
           end
         end

@@ -329,11 +329,11 @@ module tb_range;
         int released[$];
         purge_t item;
         foreach (entries[key]) begin
-          bit held_any;
-          held_any = 1'b0;
+          bit removed_any;
+          removed_any = 1'b0;
           for (int i = entries[key].size() - 1; i >= 0; i--) begin
             if (entries[key][i].tile == tile) begin
-              held_any |= entries[key][i].state == MHeld;
+              removed_any |= entries[key][i].state inside {MHeld, MWait};
               entries[key].delete(i);
             end
           end
@@ -342,7 +342,7 @@ module tb_range;
               waiting[key].delete(i);
             end
           end
-          if (held_any) begin
+          if (removed_any) begin
             released.push_back(key);
           end
         end
@@ -534,8 +534,19 @@ module tb_range;
 
   // monitors
 
+  function automatic cmg_status_e rsp_status(cmg_rsp_flit_t flit);
+    cmg_rsp_t payload;
+    payload = cmg_rsp_t'(flit.payload);
+    return payload.status;
+  endfunction
+
   longint seen_blocked;
   longint seen_wait_grants;
+  longint release_seen_cycle;
+  longint grant_seen_cycle;
+  bit     watch_valid;
+  int     watch_tile;
+  int     watch_tag;
   longint seen_purges;
   longint seen_answers;
 
@@ -544,8 +555,16 @@ module tb_range;
       if (first_accept_cycle < 0) begin
         first_accept_cycle = cycle;
       end
+      if (req_flit.hdr.mtype inside {MsgRangeEnd, MsgPurge}) begin
+        release_seen_cycle = cycle;
+      end
       req_taken = 1'b1;
       model_request(req_flit);
+    end
+    if (rst_n && rsp_valid && watch_valid && grant_seen_cycle < 0 &&
+        tile_of(rsp_flit.hdr.dst) == watch_tile && int'(rsp_flit.hdr.tag) == watch_tag &&
+        rsp_status(rsp_flit) == StOk) begin
+      grant_seen_cycle = cycle;
     end
     if (rst_n && rsp_valid && rsp_ready) begin
       check_rsp(rsp_flit);
@@ -1036,6 +1055,124 @@ module tb_range;
     end
   endtask
 
+  // wake latency
+
+  // sends the END or PURGE of event_tile and checks that the waiting window is granted
+  // within bound cycles of the home taking it, with the answer port always ready
+  task automatic timed_wake(int event_tile, int event_window, bit purge, int tile, int window,
+                            int bound, string what);
+    longint latency;
+    string  kind;
+    kind = purge ? "PURGE" : "END";
+    drain();
+    expect_state(tile, window, WinPending, {what, ", before"});
+    watch_valid = 1'b1;
+    watch_tile = tile;
+    watch_tag = tag_of(tile, window);
+    grant_seen_cycle = -1;
+    release_seen_cycle = -1;
+    if (purge) begin
+      purge_tile(event_tile);
+    end else begin
+      end_group(event_tile, event_window);
+    end
+    while (grant_seen_cycle < 0) begin
+      @(posedge clk);
+      if (release_seen_cycle >= 0 && cycle > release_seen_cycle + 200) begin
+        fail({what, ": no grant"});
+      end
+    end
+    watch_valid = 1'b0;
+    latency = grant_seen_cycle - release_seen_cycle;
+    $display("- %s: grant %0d cycles after the home took the %s, bound %0d", what, latency, kind,
+             bound);
+    if (latency > bound) begin
+      fail($sformatf("%s: grant after %0d cycles, bound %0d", what, latency, bound));
+    end
+    drain();
+    expect_state(tile, window, WinHolding, what);
+  endtask
+
+  // the bound of the interface specification, 11 + n + k after an END and 8 + n + k after
+  // a PURGE, n items visited ahead and k items in the granted group
+  task automatic test_wake_latency();
+    int dom;
+    ready_percent = 100;
+    dom = FirstDomain + 1;
+    for (int items = 1; items <= 8; items++) begin
+      single_group(1, 0, dom, 'h100, 4);
+      drain();
+      add_item(2, 0, dom, 'h100, 4);
+      for (int i = 1; i < items; i++) begin
+        add_item(2, 0, dom, 'h1000 + i * 16, 4);
+      end
+      begin_group(2, 0);
+      timed_wake(1, 0, 1'b0, 2, 0, 11 + items, $sformatf("END, %0d items", items));
+      end_group(2, 0);
+    end
+
+    // older waiting groups that stay blocked are visited first
+    single_group(5, 0, dom, 'h5000, 4);
+    drain();
+    for (int tile = 6; tile <= 8; tile++) begin
+      add_item(tile, 0, dom, 'h5000, 4);
+      add_item(tile, 0, dom, 'h6000 + tile * 16, 4);
+      begin_group(tile, 0);
+    end
+    single_group(1, 0, dom, 'h100, 4);
+    drain();
+    wide_group(2, 0, dom, 'h100, 3);
+    timed_wake(1, 0, 1'b0, 2, 0, 11 + 6 + 3, "END behind 6 waiting items");
+
+    // the same bound after a PURGE of the holder
+    single_group(1, 0, dom, 'h180, 4);
+    drain();
+    single_group(3, 0, dom, 'h180, 4);
+    timed_wake(1, 0, 1'b1, 3, 0, 8 + 6 + 1, "PURGE behind 6 waiting items");
+    drain();
+    end_group(2, 0);
+    end_group(3, 0);
+    end_group(5, 0);
+    drain();
+    for (int tile = 6; tile <= 8; tile++) begin
+      expect_state(tile, 0, WinHolding, "blocked groups in age order");
+      end_group(tile, 0);
+      drain();
+    end
+  endtask
+
+  // a PURGE that removes only a waiting group wakes the group that waited behind it
+  task automatic test_purge_wake(bit held_elsewhere);
+    int dom;
+    int other;
+    ready_percent = 100;
+    dom = FirstDomain + 1;
+    other = FirstDomain;
+    if (held_elsewhere) begin
+      single_group(2, 1, other, 'h100, 16);
+      drain();
+      expect_state(2, 1, WinHolding, "group of the purged tile in the other domain");
+      single_group(4, 0, other, 'h108, 4);
+    end
+    single_group(1, 0, dom, 'h100, 4);
+    drain();
+    single_group(2, 0, dom, 'h100, 8);
+    drain();
+    single_group(3, 0, dom, 'h104, 4);
+    // the pass of the other domain runs first, lowest domain first
+    timed_wake(2, 0, 1'b1, 3, 0, held_elsewhere ? 8 + 1 + 5 + 1 : 8 + 1,
+               held_elsewhere ? "PURGE of a waiting and a held group" :
+               "PURGE of a waiting group");
+    expect_state(1, 0, WinHolding, "holder untouched by the purge");
+    if (held_elsewhere) begin
+      expect_state(4, 0, WinHolding, "waiter on the purged tile's held group");
+      end_group(4, 0);
+    end
+    end_group(1, 0);
+    end_group(3, 0);
+    drain();
+  endtask
+
   // random overlap traffic on two domains with nesting
 
   function automatic longint random_size();
@@ -1229,6 +1366,7 @@ module tb_range;
     rst_n = 1'b0;
     reset_left = 0;
     rsp_ready = 1'b0;
+    watch_valid = 1'b0;
     cycle = 0;
     foreach (win_state[tile, window]) begin
       win_state[tile][window]  = WinIdle;
@@ -1251,6 +1389,9 @@ module tb_range;
       "range_case5": test_case5();
       "range_case6": test_case6();
       "range_purge": test_purge();
+      "range_purge_wake": test_purge_wake(1'b0);
+      "range_purge_wake_2": test_purge_wake(1'b1);
+      "range_wake_latency": test_wake_latency();
       "range_random": test_random(4000, 6, 2);
       "range_random_full": test_random(3000, 12, 3, 'h40000, 10);
       "range_reset": test_reset();

@@ -588,7 +588,22 @@ agent. The waiting groups of each domain are ordered by ``cmg_range_groups``.
 Storage
 -------
 
-Each domain has 64 entries in flops. An entry holds one range item.
+An entry holds one range item, and every domain has its own bank of entries
+in flops. The sizes come from the configuration struct:
+
+===================  ==============  ================  =========================
+field                small, large    reduced preset    meaning
+===================  ==============  ================  =========================
+range_entries        64              16                entries per domain
+range_held_limit     32              8                 held entries per domain
+range_open_limit     32              8                 collecting and waiting
+                                                       entries per domain
+range_slots          32              8                 group slots per domain
+===================  ==============  ================  =========================
+
+An elaboration check requires range_entries to be at least the sum of the
+two limits, range_held_limit to be at least 8 (the largest group) and
+range_slots to be at least range_open_limit. The domain count stays 4.
 
 ==========  =====  ==========================================================
 field       bits   contents
@@ -603,11 +618,12 @@ visited     1      the group was decided to wait in the running wake pass
 
 Per domain there is also a held count, an open count (collecting and
 waiting entries), the capacity block flag and a pass-pending flag. The held
-count never exceeds 32 and the open count never exceeds 32, so an item that
-is stored always finds a free entry.
+count never exceeds range_held_limit and the open count never exceeds
+range_open_limit, so an item that is stored always finds a free entry.
 
-``cmg_range_groups`` keeps one slot per waiting group, 32 per domain, with
-the tile, the tag, the cycle of the BEGIN decision and a 32 by 32 age matrix.
+``cmg_range_groups`` keeps one slot per waiting group, range_slots per
+domain, with the tile, the tag, the cycle of the BEGIN decision and a square
+age matrix of one bit per pair of slots.
 A slot is added when a new group is decided to wait, and its row and column
 of the matrix are written so that every slot in use is older. The oldest
 slot not yet taken by the running pass is found from the matrix in one
@@ -634,8 +650,8 @@ compare 2  reduces the vectors with the entry states of that cycle, collects
 =========  ==================================================================
 
 An item is stored in the lowest free entry as collecting when the open
-count is below 32, and is otherwise discarded. Items are taken only while
-the stream and compare stages are empty. RANGE_BEGIN gathers the collecting
+count is below range_open_limit, and is otherwise discarded. Items are
+taken only while the stream and compare stages are empty. RANGE_BEGIN gathers the collecting
 entries of its tile and tag. When the count in the request is 0 or differs
 from the number gathered, the group is freed in stage 2 and answered FULL.
 RANGE_END gathers the held entries of its tile and tag and passes the
@@ -657,7 +673,7 @@ held or waiting in an older group. A new group counts every waiting entry
 as older. In a wake pass only the waiting entries already visited by that
 pass count. An item contained in a held entry of its own tile conflicts
 with nothing. The group fits when the held count plus its size is at most
-32 and the capacity block is clear.
+range_held_limit and the capacity block is clear.
 
 ===========  ====  =============  ===========================================
 compatible   fits  tile holds     outcome
@@ -687,8 +703,8 @@ when no untaken group is left and the pick register is empty.
 No request is taken while a pass is pending or running. An END that reaches
 the home during a pass therefore waits in the input register and starts
 its own pass after the running one, which is the extra pass that the
-interface specification asks for. A pass streams at most 32 waiting items,
-and every range request of the slice waits for it.
+interface specification asks for. A pass streams at most range_open_limit
+waiting items, and every range request of the slice waits for it.
 
 The capacity block is left as the pass leaves it. A new group that is
 compatible and would fit by count still waits, or answers FULL, while the

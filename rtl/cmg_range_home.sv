@@ -21,11 +21,12 @@ module cmg_range_home #(
 
   localparam int unsigned Domains = DomainsPerSlice;
   localparam int unsigned DomW = $clog2(Domains);
-  localparam int unsigned Entries = 64;
-  localparam int unsigned HeldLimit = 32;
-  localparam int unsigned OpenLimit = 32;
+  localparam int unsigned Entries = Cfg.range_entries;
+  localparam int unsigned HeldLimit = Cfg.range_held_limit;
+  localparam int unsigned OpenLimit = Cfg.range_open_limit;
   localparam int unsigned CountW = $clog2(Entries + 1);
-  localparam int unsigned Slots = 32;
+  localparam int unsigned TreeSize = 2 ** $clog2(Entries);
+  localparam int unsigned Slots = Cfg.range_slots;
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned StampW = StatW;
   localparam int unsigned OutDepth = 4;
@@ -71,11 +72,12 @@ module cmg_range_home #(
   } op_t;
 
   function automatic logic [CountW-1:0] count_bits(entry_vec_t bits);
-    logic [Entries-1:0][CountW-1:0] sums;
+    logic [TreeSize-1:0][CountW-1:0] sums;
+    sums = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       sums[entry] = CountW'(bits[entry]);
     end
-    for (int unsigned width = Entries / 2; width >= 1; width = width / 2) begin
+    for (int unsigned width = TreeSize / 2; width >= 1; width = width / 2) begin
       for (int unsigned index = 0; index < width; index++) begin
         sums[index] = sums[2*index] + sums[2*index+1];
       end
@@ -172,10 +174,10 @@ module cmg_range_home #(
   end
 
   // input register
-  logic           in_valid_q;
-  request_t       in_q;
-  logic           in_take;
-  logic           accept;
+  logic     in_valid_q;
+  request_t in_q;
+  logic     in_take;
+  logic     accept;
 
   // cmg_range_req_t fields sliced one by one, so lint sees no unread payload tail
   localparam int unsigned DomainAt = ReqPayloadW - DomainW;
@@ -910,6 +912,14 @@ module cmg_range_home #(
 
   // assertions
 `ifndef SYNTHESIS
+  // every stored item finds a free entry, every waiting group a slot, and a
+  // group of the largest size can be held
+  initial begin
+    assert (Entries >= HeldLimit + OpenLimit && HeldLimit >= MaxRangeItems && Slots >= OpenLimit &&
+            Slots >= 2)
+    else $fatal(1, "range sizes out of proportion");
+  end
+
   logic                           held_clash;
   logic [Domains-1:0][CountW-1:0] held_total;
   logic [Domains-1:0][CountW-1:0] open_total;

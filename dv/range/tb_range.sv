@@ -1,13 +1,15 @@
-module tb_range;
+module tb_range #(
+    parameter bit Reduced = 1'b0
+);
 
   import cmg_pkg::*;
 
-  localparam cmg_cfg_t Cfg = CmgCfgSmall;
+  localparam cmg_cfg_t Cfg = Reduced ? CmgCfgReduced : CmgCfgSmall;
   localparam int unsigned SliceId = 1;
   localparam cmg_node_t SliceNode = 6'o22;
   localparam int FirstDomain = 4;
-  localparam int HeldLimit = 32;
-  localparam int OpenLimit = 32;
+  localparam int HeldLimit = Cfg.range_held_limit;
+  localparam int OpenLimit = Cfg.range_open_limit;
   localparam int Tiles = 16;
   localparam int Windows = 4;
 
@@ -388,7 +390,7 @@ module tb_range;
     int            gap;
   } send_t;
 
-  send_t  send_queue    [$];
+  send_t  send_queue         [$];
   int     gap_percent;
   int     ready_percent;
   int     idle_left;
@@ -534,12 +536,6 @@ module tb_range;
 
   // monitors
 
-  function automatic cmg_status_e rsp_status(cmg_rsp_flit_t flit);
-    cmg_rsp_t payload;
-    payload = cmg_rsp_t'(flit.payload);
-    return payload.status;
-  endfunction
-
   longint seen_blocked;
   longint seen_wait_grants;
   longint release_seen_cycle;
@@ -549,6 +545,15 @@ module tb_range;
   int     watch_tag;
   longint seen_purges;
   longint seen_answers;
+
+  // first OK answer to the window that a latency measurement watches
+  function automatic bit watched_grant(cmg_rsp_flit_t flit);
+    cmg_rsp_t payload;
+    bit       window_match;
+    payload = cmg_rsp_t'(flit.payload);
+    window_match = tile_of(flit.hdr.dst) == watch_tile && int'(flit.hdr.tag) == watch_tag;
+    return watch_valid && grant_seen_cycle < 0 && window_match && payload.status == StOk;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n && req_valid && req_ready) begin
@@ -561,9 +566,7 @@ module tb_range;
       req_taken = 1'b1;
       model_request(req_flit);
     end
-    if (rst_n && rsp_valid && watch_valid && grant_seen_cycle < 0 &&
-        tile_of(rsp_flit.hdr.dst) == watch_tile && int'(rsp_flit.hdr.tag) == watch_tag &&
-        rsp_status(rsp_flit) == StOk) begin
+    if (rst_n && rsp_valid && watched_grant(rsp_flit)) begin
       grant_seen_cycle = cycle;
     end
     if (rst_n && rsp_valid && rsp_ready) begin
@@ -1114,7 +1117,7 @@ module tb_range;
     // older waiting groups that stay blocked are visited first
     single_group(5, 0, dom, 'h5000, 4);
     drain();
-    for (int tile = 6; tile <= 8; tile++) begin
+    for (int tile = 6; tile <= 7; tile++) begin
       add_item(tile, 0, dom, 'h5000, 4);
       add_item(tile, 0, dom, 'h6000 + tile * 16, 4);
       begin_group(tile, 0);
@@ -1122,19 +1125,19 @@ module tb_range;
     single_group(1, 0, dom, 'h100, 4);
     drain();
     wide_group(2, 0, dom, 'h100, 3);
-    timed_wake(1, 0, 1'b0, 2, 0, 11 + 6 + 3, "END behind 6 waiting items");
+    timed_wake(1, 0, 1'b0, 2, 0, 11 + 4 + 3, "END behind 4 waiting items");
 
     // the same bound after a PURGE of the holder
     single_group(1, 0, dom, 'h180, 4);
     drain();
     single_group(3, 0, dom, 'h180, 4);
-    timed_wake(1, 0, 1'b1, 3, 0, 8 + 6 + 1, "PURGE behind 6 waiting items");
+    timed_wake(1, 0, 1'b1, 3, 0, 8 + 4 + 1, "PURGE behind 4 waiting items");
     drain();
     end_group(2, 0);
     end_group(3, 0);
     end_group(5, 0);
     drain();
-    for (int tile = 6; tile <= 8; tile++) begin
+    for (int tile = 6; tile <= 7; tile++) begin
       expect_state(tile, 0, WinHolding, "blocked groups in age order");
       end_group(tile, 0);
       drain();
@@ -1143,8 +1146,10 @@ module tb_range;
 
   // a PURGE that removes only a waiting group wakes the group that waited behind it
   task automatic test_purge_wake(bit held_elsewhere);
-    int dom;
-    int other;
+    int    dom;
+    int    other;
+    string what;
+    what = held_elsewhere ? "PURGE of a waiting and a held group" : "PURGE of a waiting group";
     ready_percent = 100;
     dom = FirstDomain + 1;
     other = FirstDomain;
@@ -1160,9 +1165,7 @@ module tb_range;
     drain();
     single_group(3, 0, dom, 'h104, 4);
     // the pass of the other domain runs first, lowest domain first
-    timed_wake(2, 0, 1'b1, 3, 0, held_elsewhere ? 8 + 1 + 5 + 1 : 8 + 1,
-               held_elsewhere ? "PURGE of a waiting and a held group" :
-               "PURGE of a waiting group");
+    timed_wake(2, 0, 1'b1, 3, 0, held_elsewhere ? 8 + 1 + 5 + 1 : 8 + 1, what);
     expect_state(1, 0, WinHolding, "holder untouched by the purge");
     if (held_elsewhere) begin
       expect_state(4, 0, WinHolding, "waiter on the purged tile's held group");
@@ -1186,7 +1189,7 @@ module tb_range;
   endfunction
 
   function automatic void random_step(int tiles, int windows, int domains, longint region,
-                                   int end_percent);
+                                      int end_percent);
     int tile;
     int window;
     tile   = $urandom_range(tiles - 1);
@@ -1250,8 +1253,7 @@ module tb_range;
     end
   endfunction
 
-  task automatic random_traffic(int steps, int tiles, int windows, longint region,
-                                int end_percent);
+  task automatic random_traffic(int steps, int tiles, int windows, longint region, int end_percent);
     for (int step = 0; step < steps; step++) begin
       random_step(tiles, windows, 2, region, end_percent);
       while (send_queue.size() > 12) begin
@@ -1288,8 +1290,11 @@ module tb_range;
       wait (rst_n);
       repeat (2) @(posedge clk);
       if (first_accept_cycle != release_cycle) begin
-        fail($sformatf("first request after reset taken in cycle %0d, reset ended in cycle %0d",
-                       first_accept_cycle, release_cycle));
+        fail($sformatf(
+             "first request after reset taken in cycle %0d, reset ended in cycle %0d",
+             first_accept_cycle,
+             release_cycle
+             ));
       end
       drain();
       expect_state(tile, 3, WinHolding, "group begun right after reset");

@@ -148,9 +148,10 @@ offset   name         access       contents
 =======  ===========  ===========  ==========================================
 
 ARG0 and ARG1 can be written in any window state. A launch copies them, so a
-later write does not change an operation in flight. They are data registers
-without reset, so software writes them before the first launch that uses
-them. The data fields of the launch registers are:
+later write does not change an operation in flight, and it leaves them
+unchanged. Both read zero after rst_ni and after a tile reset, so a launch
+that uses an operand not written since the reset sees zero (a RANGE_ADD then
+has size 0 and ends MISUSE). The data fields of the launch registers are:
 
 ==========  =========  =====================================================
 register    bits       field
@@ -678,8 +679,8 @@ rst_ni alone
 rst_ni resets the whole subsystem, every tile and slice and the APB block.
 While it is low, and until its synchronized copy has ended, every AXI READY
 and VALID output, PREADY, wait_req_o, wake_o and irq_o are low. Afterwards every
-register reads its reset value, every window is IDLE and no lock, range,
-waiter or barrier exists. The lock tables are then cleared by a 128-cycle
+register reads its reset value (zero for ARG0 and ARG1), every window is IDLE
+and no lock, range, waiter or barrier exists. The lock tables are then cleared by a 128-cycle
 sweep, and the sync memories are zeroed. An access presented in the first
 cycle after rst_ni rises waits for READY and then completes normally, and a
 request it launches waits at the home until the clearing ends. INIT_STATUS
@@ -697,8 +698,8 @@ passed on. Two cycles after tile_rst_ni falls:
 
 * every AXI READY of the tile is low, and open transfers are dropped without
   B or R,
-* every window is IDLE, and answers to operations launched before the reset
-  are dropped when they arrive,
+* every window is IDLE with ARG0 and ARG1 zero, and answers to operations
+  launched before the reset are dropped when they arrive,
 * IRQ_STATUS and IRQ_ENABLE are cleared,
 * wait_req falls, and if wait_ack is high, wake rises and stays high until
   wait_ack falls.

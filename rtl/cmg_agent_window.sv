@@ -544,8 +544,18 @@ module cmg_agent_window
   end
 
   // operand registers
-  always_ff @(posedge clk_i) begin
-    if (wr_fire && (wr_arg0 || wr_arg1)) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned w = 0; w < NumWindows; w++) begin
+        arg0_q[w] <= '0;
+        arg1_q[w] <= '0;
+      end
+    end else if (clear_i) begin
+      for (int unsigned w = 0; w < NumWindows; w++) begin
+        arg0_q[w] <= '0;
+        arg1_q[w] <= '0;
+      end
+    end else if (wr_fire && (wr_arg0 || wr_arg1)) begin
       for (int unsigned b = 0; b < DataW / 8; b++) begin
         if (reg_wr_i.strb[b] && wr_arg0) begin
           arg0_q[wr_window][b*8+:8] <= reg_wr_i.data[b*8+:8];
@@ -555,6 +565,10 @@ module cmg_agent_window
         end
       end
     end
+  end
+
+  // result registers
+  always_ff @(posedge clk_i) begin
     if (rsp_valid_i && rsp_current) begin
       result_q[rsp_window] <= rsp_payload.data;
     end

@@ -1058,6 +1058,80 @@ task automatic test_reset_over_rst();
   end
 endtask
 
+// ARG0 and ARG1 read zero after rst_ni and after a tile reset, read in the first cycle the port
+// accepts, and a RANGE_ADD launched without an ARG0 write has size zero
+task automatic test_arg_reset();
+  manual_network();
+  auto_purge = 1;
+  for (int round = 0; round < 2; round++) begin
+    longint open_at;
+    longint read_at;
+    logic [DataW-1:0] data;
+    for (int w = 0; w < NumWindows; w++) begin
+      wr(w, WinArg0, {$urandom, $urandom | 32'd1});
+      wr(w, WinArg1, {$urandom | 32'd1, $urandom});
+    end
+    settle(200);
+    if (round == 0) begin
+      @(negedge clk);
+      rst_n = 1'b0;
+      model_reset();
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+      hit("arg_reset_by_rst");
+    end else begin
+      tile_reset(3);
+      hit("arg_reset_by_tile_reset");
+    end
+
+    // the read is presented before the port opens
+    open_at = -1;
+    read_at = -1;
+    fork
+      rd(0, WinArg0, data);
+    join_none
+    while (read_at < 0) begin
+      @(posedge clk);
+      if (`CORE.enable_o && open_at < 0) begin
+        open_at = cyc;
+      end
+      if (m_rd_fire) begin
+        read_at = cyc;
+      end
+    end
+`ifdef AGENT_TILE
+    // AR handshake in the first open cycle, register read in the next
+    if (read_at != open_at + 1) begin
+`else
+    if (read_at != open_at) begin
+`endif
+      fail($sformatf("ARG0 read accepted in cycle %0d, port open since %0d", read_at, open_at));
+    end
+    while (read_busy) begin
+      @(posedge clk);
+    end
+    if (data !== '0) begin
+      fail($sformatf("window 0 ARG0 reads %0h after the reset, test expects zero", data));
+    end
+
+    for (int w = 0; w < NumWindows; w++) begin
+      rd(w, WinArg0, data);
+      if (data !== '0) begin
+        fail($sformatf("window %0d ARG0 reads %0h after the reset, test expects zero", w, data));
+      end
+      rd(w, WinArg1, data);
+      if (data !== '0) begin
+        fail($sformatf("window %0d ARG1 reads %0h after the reset, test expects zero", w, data));
+      end
+    end
+
+    // size zero
+    wr(3, WinRangeAdd, DataW'(40'h00_0000_1000));
+    check_status(3, StMisuse);
+    settle(200);
+  end
+endtask
+
 // lease expiry of a held lock and a held range group: record, interrupt, still held
 task automatic test_lease();
   int lock_index;
@@ -1428,6 +1502,10 @@ task automatic run_test(string name);
       require_cover("next_backoff_to_free backoff_resend_crossed_reset");
     end
     "reset_over_rst": test_reset_over_rst();
+    "arg_reset": begin
+      test_arg_reset();
+      require_cover("arg_reset_by_rst arg_reset_by_tile_reset status_StMisuse recovery_done");
+    end
     "lease": begin
       test_lease();
       require_cover("lease_expired");

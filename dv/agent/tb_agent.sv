@@ -444,8 +444,6 @@ module tb_agent;
     int domain;
     logic [DataW-1:0] arg0;
     logic [DataW-1:0] arg1;
-    logic [7:0] arg0_known;
-    logic [7:0] arg1_known;
     logic [DataW-1:0] result;
     bit result_known;
   } mwin_t;
@@ -567,8 +565,6 @@ module tb_agent;
     item.domain = 0;
     item.arg0 = '0;
     item.arg1 = '0;
-    item.arg0_known = '0;
-    item.arg1_known = '0;
     item.result = '0;
     item.result_known = 0;
     return item;
@@ -772,12 +768,10 @@ module tb_agent;
     if (offset == WinArg0 || offset == WinArg1) begin
       for (int b = 0; b < 8; b++) begin
         if (strb[b] && offset == WinArg0) begin
-          mwin[w].arg0[b*8+:8]  = data[b*8+:8];
-          mwin[w].arg0_known[b] = 1;
+          mwin[w].arg0[b*8+:8] = data[b*8+:8];
         end
         if (strb[b] && offset == WinArg1) begin
-          mwin[w].arg1[b*8+:8]  = data[b*8+:8];
-          mwin[w].arg1_known[b] = 1;
+          mwin[w].arg1[b*8+:8] = data[b*8+:8];
         end
       end
       return 0;
@@ -858,12 +852,6 @@ module tb_agent;
         if (misuse) begin
           window_done(w, StMisuse);
         end else begin
-          if (offset == WinAmo && (mwin[w].arg0_known != '1 || mwin[w].arg1_known != '1)) begin
-            fail("test bug: AMO launched with unknown operands");
-          end
-          if (offset == WinWaitAddr && mwin[w].arg0_known != '1) begin
-            fail("test bug: WAIT launched with an unknown expected value");
-          end
           window_pending(w, offset == WinAmo ? OAmo : OWait);
           expect_launch(window_msg(
                         offset == WinAmo ? MsgAmo : MsgWait,
@@ -880,9 +868,6 @@ module tb_agent;
         logic [DataW-1:0] size;
         bit misuse;
         cmg_range_req_t body;
-        if (mwin[w].arg0_known != '1) begin
-          fail("test bug: RANGE_ADD with an unknown size");
-        end
         base = value[RangeAddrW-1:0];
         domain = int'(value[CmdDomainLsb+:DomainW]);
         size = mwin[w].arg0;
@@ -1011,12 +996,6 @@ module tb_agent;
     w = int'(word[7:4]);
     if (word[RegWordW-1]) begin
       return 1;
-    end
-    if (offset == WinArg0) begin
-      return mwin[w].arg0_known == '1;
-    end
-    if (offset == WinArg1) begin
-      return mwin[w].arg1_known == '1;
     end
     if (offset == WinResult) begin
       return mwin[w].result_known;
@@ -1510,6 +1489,8 @@ module tb_agent;
       mwin[w].code = StIdle;
       mwin[w].poison = 0;
       mwin[w].items = 0;
+      mwin[w].arg0 = '0;
+      mwin[w].arg1 = '0;
     end
     mirq_status = '0;
     mirq_enable = '0;

@@ -53,18 +53,20 @@ module cmg_agent_core
 
   logic      [ LockAddrW-1:0]                acq_addr;
   logic      [   WindowW-1:0]                acq_window;
+  logic                                      acq_beat;
   logic                                      acq_fire;
-  logic                                      acq_dup;
   logic                                      acq_has_free;
   logic                                      acq_can_alloc;
   logic      [     NextW-1:0]                acq_index;
   logic      [     NextW-1:0]                rel_index;
   logic                                      rel_clear;
   logic                                      rel_fire;
-  logic                                      rel_handoff;
+  logic      [   NumNext-1:0]                next_live;
+  logic      [   NumNext-1:0]                next_succ;
 
   logic                                      req_space;
   logic                                      rsp_space;
+  logic                                      launch;
   logic                                      window_req_valid;
   req_flit_t                                 window_req;
   logic                                      lock_req_valid;
@@ -138,17 +140,20 @@ module cmg_agent_core
       .irq_o             (irq_o),
       .acq_addr_o        (acq_addr),
       .acq_window_o      (acq_window),
+      .acq_beat_o        (acq_beat),
       .acq_fire_o        (acq_fire),
-      .acq_dup_i         (acq_dup),
       .acq_has_free_i    (acq_has_free),
       .acq_can_alloc_i   (acq_can_alloc),
       .acq_index_i       (acq_index),
       .rel_index_o       (rel_index),
       .rel_clear_o       (rel_clear),
       .rel_fire_o        (rel_fire),
-      .rel_handoff_i     (rel_handoff),
+      .next_live_i       (next_live),
+      .next_succ_i       (next_succ),
+      .next_word_i       (lock_word),
       .req_space_i       (req_space),
       .rsp_space_i       (rsp_space),
+      .launch_o          (launch),
       .launch_req_valid_o(window_req_valid),
       .launch_req_o      (window_req),
       .grant_valid_i     (grant_valid),
@@ -173,15 +178,16 @@ module cmg_agent_core
       .csr_cfg_i         (csr_cfg_i),
       .acq_addr_i        (acq_addr),
       .acq_window_i      (acq_window),
+      .acq_beat_i        (acq_beat),
       .acq_fire_i        (acq_fire),
-      .acq_dup_o         (acq_dup),
       .acq_has_free_o    (acq_has_free),
       .acq_can_alloc_o   (acq_can_alloc),
       .acq_index_o       (acq_index),
       .rel_index_i       (rel_index),
       .rel_clear_i       (rel_clear),
       .rel_fire_i        (rel_fire),
-      .rel_handoff_o     (rel_handoff),
+      .live_o            (next_live),
+      .succ_o            (next_succ),
       .launch_req_valid_o(lock_req_valid),
       .launch_req_o      (lock_req),
       .launch_rsp_valid_o(lock_rsp_valid),
@@ -221,6 +227,7 @@ module cmg_agent_core
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .tile_id_i         (tile_id_i),
+      .launch_i          (launch),
       .window_req_valid_i(window_req_valid),
       .window_req_i      (window_req),
       .lock_req_valid_i  (lock_req_valid),

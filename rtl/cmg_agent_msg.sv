@@ -13,6 +13,7 @@ module cmg_agent_msg
     input logic [TileIdW-1:0] tile_id_i,
 
     // launches, written in the cycle of the register write
+    input  logic      launch_i,
     input  logic      window_req_valid_i,
     input  req_flit_t window_req_i,
     input  logic      lock_req_valid_i,
@@ -76,40 +77,50 @@ module cmg_agent_msg
     cmg_wake_info_t  info;
   } wake_t;
 
-  logic      wake_valid;
-  logic      wake_taken;
-  logic      wake_room;
-  wake_t     wake_in;
-  wake_t     wake_head;
-  req_flit_t wake_req;
+  typedef struct packed {
+    logic      send;
+    req_flit_t flit;
+  } req_entry_t;
 
-  logic      req_push;
-  req_flit_t req_push_data;
-  logic      rsp_push;
-  rsp_flit_t rsp_push_data;
+  logic       wake_valid;
+  logic       wake_taken;
+  logic       wake_room;
+  wake_t      wake_in;
+  wake_t      wake_head;
+  req_flit_t  wake_req;
 
-  // request class, launches first and STAT last
+  logic       req_push;
+  req_entry_t req_push_data;
+  logic       req_head_valid;
+  logic       req_pop;
+  req_entry_t req_head;
+  logic       rsp_push;
+  rsp_flit_t  rsp_push_data;
+
+  // Request class, launches first and STAT last. Whether a launch sends is known late in the
+  // cycle, so every launch beat writes an entry, and one that sends nothing is dropped at the
+  // head.
   always_comb begin
     defer_req_taken_o = 1'b0;
     wake_taken = 1'b0;
     purge_taken_o = 1'b0;
     stat_taken_o = 1'b0;
     req_push = 1'b1;
-    if (window_req_valid_i) begin
-      req_push_data = window_req_i;
-    end else if (lock_req_valid_i) begin
-      req_push_data = lock_req_i;
+    req_push_data.send = 1'b1;
+    if (launch_i) begin
+      req_push_data.send = window_req_valid_i || lock_req_valid_i;
+      req_push_data.flit = window_req_valid_i ? window_req_i : lock_req_i;
     end else if (defer_req_valid_i) begin
-      req_push_data = defer_req_i;
-      defer_req_taken_o = req_space_o;
+      req_push_data.flit = defer_req_i;
+      defer_req_taken_o  = req_space_o;
     end else if (wake_valid) begin
-      req_push_data = wake_req;
+      req_push_data.flit = wake_req;
       wake_taken = req_space_o;
     end else if (purge_valid_i) begin
-      req_push_data = purge_i;
+      req_push_data.flit = purge_i;
       purge_taken_o = req_space_o;
     end else begin
-      req_push_data = stat_i;
+      req_push_data.flit = stat_i;
       stat_taken_o = req_space_o && stat_valid_i;
       req_push = stat_valid_i;
     end
@@ -131,7 +142,7 @@ module cmg_agent_msg
 
   cmg_fifo #(
       .Depth (ReqDepth),
-      .data_t(req_flit_t)
+      .data_t(req_entry_t)
   ) u_req_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -139,11 +150,15 @@ module cmg_agent_msg
       .in_valid_i (req_push),
       .in_ready_o (req_space_o),
       .in_data_i  (req_push_data),
-      .out_valid_o(req_valid_o),
-      .out_ready_i(req_ready_i),
-      .out_data_o (req_o),
+      .out_valid_o(req_head_valid),
+      .out_ready_i(req_pop),
+      .out_data_o (req_head),
       .count_o    ()
   );
+
+  assign req_valid_o = req_head_valid && req_head.send;
+  assign req_o = req_head.flit;
+  assign req_pop = req_head_valid && (!req_head.send || req_ready_i);
 
   cmg_fifo #(
       .Depth (RspDepth),
@@ -223,8 +238,11 @@ module cmg_agent_msg
   else $error("two launches in one cycle");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      window_req_valid_i || lock_req_valid_i |-> req_space_o)
-  else $error("request launch without queue space");
+      window_req_valid_i || lock_req_valid_i |-> launch_i && req_space_o)
+  else $error("request launch without a launch beat or queue space");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) launch_i |-> req_space_o)
+  else $error("launch beat without request queue space");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) lock_rsp_valid_i |-> rsp_space_o)
   else $error("handoff GRANT launch without queue space");

@@ -14,17 +14,20 @@ module cmg_agent_next
     // acquire launch
     input  logic [LockAddrW-1:0] acq_addr_i,
     input  logic [  WindowW-1:0] acq_window_i,
+    input  logic                 acq_beat_i,
     input  logic                 acq_fire_i,
-    output logic                 acq_dup_o,
     output logic                 acq_has_free_o,
     output logic                 acq_can_alloc_o,
     output logic [    NextW-1:0] acq_index_o,
 
     // release launch
-    input  logic [NextW-1:0] rel_index_i,
-    input  logic             rel_clear_i,
-    input  logic             rel_fire_i,
-    output logic             rel_handoff_o,
+    input logic [NextW-1:0] rel_index_i,
+    input logic             rel_clear_i,
+    input logic             rel_fire_i,
+
+    // register summaries for the launch checks
+    output logic [NumNext-1:0] live_o,
+    output logic [NumNext-1:0] succ_o,
 
     // launch messages, written straight into the class queues
     output logic      launch_req_valid_o,
@@ -100,7 +103,6 @@ module cmg_agent_next
   next_reg_t               regs_q          [NumNext];
   next_reg_t               regs_d          [NumNext];
 
-  logic      [NumNext-1:0] dup_match;
   logic      [NumNext-1:0] free_vec;
   logic      [NumNext-1:0] alloc_vec;
   logic      [NumNext-1:0] defer_req_vec;
@@ -124,8 +126,8 @@ module cmg_agent_next
   // register summaries
   always_comb begin
     for (int unsigned i = 0; i < NumNext; i++) begin
-      dup_match[i] = regs_q[i].word == acq_addr_i[LockAddrW-1:3] &&
-          regs_q[i].state inside {NextWaiting, NextBackoff, NextHeld, NextAbandoned};
+      live_o[i] = regs_q[i].state inside {NextWaiting, NextBackoff, NextHeld, NextAbandoned};
+      succ_o[i] = regs_q[i].succ_valid;
       free_vec[i] = regs_q[i].state == NextFree;
       alloc_vec[i] = free_vec[i] && !regs_q[i].send_stat && !report_i[i];
       held_o[i] = regs_q[i].state == NextHeld;
@@ -158,10 +160,8 @@ module cmg_agent_next
     end
   end
 
-  assign acq_dup_o = |dup_match;
   assign acq_has_free_o = |free_vec;
   assign acq_can_alloc_o = |alloc_vec;
-  assign rel_handoff_o = regs_q[rel_index_i].succ_valid;
   assign busy_o = |{defer_rsp_vec, defer_req_vec};
 
   // message builders
@@ -237,7 +237,8 @@ module cmg_agent_next
   assign grant_window_o = regs_q[rsp_index].window;
   assign grant_poison_o = rsp_payload.poison;
 
-  // register updates, in the order sends, launches, recovery, forwards, responses
+  // register updates, in the order sends, release launch, recovery, forwards, responses and
+  // acquire launch
   always_comb begin
     fwd_unexpected = 1'b0;
     rsp_unexpected = 1'b0;
@@ -283,16 +284,7 @@ module cmg_agent_next
         end
       end
 
-      // launches
-      if (acq_fire_i && acq_index_o == NextW'(i)) begin
-        r.state = NextWaiting;
-        r.word = acq_addr_i[LockAddrW-1:3];
-        r.window = acq_window_i;
-        r.succ_valid = 1'b0;
-        r.poison = 1'b0;
-        r.counting = 1'b0;
-        r.wait_cycles = '0;
-      end
+      // release launch
       if (rel_fire_i && rel_index_i == NextW'(i)) begin
         r.poison = r.poison && !rel_clear_i;
         if (r.succ_valid) begin
@@ -376,6 +368,22 @@ module cmg_agent_next
         endcase
       end
 
+      // An acquire takes a FREE register that owes nothing, which no send, forward or response
+      // can touch in the same cycle, so it comes last and its late checks stay off the other
+      // updates. A FREE register's lock word carries no meaning, so it is written on every
+      // LOCK_ACQ beat and only the state waits for the checks.
+      if (acq_beat_i && acq_can_alloc_o && acq_index_o == NextW'(i)) begin
+        r.word = acq_addr_i[LockAddrW-1:3];
+        r.window = acq_window_i;
+        r.wait_cycles = '0;
+      end
+      if (acq_fire_i && acq_index_o == NextW'(i)) begin
+        r.state = NextWaiting;
+        r.succ_valid = 1'b0;
+        r.poison = 1'b0;
+        r.counting = 1'b0;
+      end
+
       regs_d[i] = r;
     end
   end
@@ -397,6 +405,14 @@ module cmg_agent_next
 
   // assertions
 `ifndef SYNTHESIS
+  logic [NumNext-1:0] dup_match;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumNext; i++) begin
+      dup_match[i] = live_o[i] && regs_q[i].word == acq_addr_i[LockAddrW-1:3];
+    end
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_valid_i |-> !fwd_unexpected)
   else $error("FWD for NEXT register %0d in a state that expects none", fwd_index);
 
@@ -407,8 +423,18 @@ module cmg_agent_next
     );
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      acq_fire_i |-> acq_can_alloc_o && !acq_dup_o && !rel_fire_i && !release_all_i)
+      acq_fire_i |-> acq_beat_i && acq_can_alloc_o && dup_match == '0 && !rel_fire_i &&
+                     !release_all_i)
   else $error("acquire launched without a free NEXT register");
+
+  // the acquired register is touched by nothing else in its launch cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      acq_fire_i |-> !(defer_req_taken_i && defer_req_index == acq_index_o) &&
+                     !(defer_rsp_taken_i && defer_rsp_index == acq_index_o) &&
+                     !(stat_taken_i && stat_index == acq_index_o) &&
+                     !(fwd_valid_i && fwd_index == acq_index_o) &&
+                     !(rsp_valid_i && rsp_index == acq_index_o))
+  else $error("NEXT register %0d launched while another update meets it", acq_index_o);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rel_fire_i |-> regs_q[rel_index_i].state == NextHeld && !release_all_i)

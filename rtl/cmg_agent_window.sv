@@ -30,21 +30,24 @@ module cmg_agent_window
     output logic           irq_o,
 
     // lock launches, checked against the NEXT registers
-    output logic [LockAddrW-1:0] acq_addr_o,
-    output logic [  WindowW-1:0] acq_window_o,
-    output logic                 acq_fire_o,
-    input  logic                 acq_dup_i,
-    input  logic                 acq_has_free_i,
-    input  logic                 acq_can_alloc_i,
-    input  logic [    NextW-1:0] acq_index_i,
-    output logic [    NextW-1:0] rel_index_o,
-    output logic                 rel_clear_o,
-    output logic                 rel_fire_o,
-    input  logic                 rel_handoff_i,
+    output logic [LockAddrW-1:0]                acq_addr_o,
+    output logic [  WindowW-1:0]                acq_window_o,
+    output logic                                acq_beat_o,
+    output logic                                acq_fire_o,
+    input  logic                                acq_has_free_i,
+    input  logic                                acq_can_alloc_i,
+    input  logic [    NextW-1:0]                acq_index_i,
+    output logic [    NextW-1:0]                rel_index_o,
+    output logic                                rel_clear_o,
+    output logic                                rel_fire_o,
+    input  logic [  NumNext-1:0]                next_live_i,
+    input  logic [  NumNext-1:0]                next_succ_i,
+    input  logic [  NumNext-1:0][LockAddrW-4:0] next_word_i,
 
     // other launches
     input  logic      req_space_i,
     input  logic      rsp_space_i,
+    output logic      launch_o,
     output logic      launch_req_valid_o,
     output req_flit_t launch_req_o,
 
@@ -103,6 +106,7 @@ module cmg_agent_window
   logic           [   IrqW-1:0] irq_status_q;
   logic           [   IrqW-1:0] irq_enable_q;
 
+  logic                         wr_open;
   logic                         wr_fire;
   logic           [WindowW-1:0] wr_window;
   logic           [        6:0] wr_offset;
@@ -115,9 +119,13 @@ module cmg_agent_window
   logic                         wr_arg0;
   logic                         wr_arg1;
   logic                         wr_launch;
+  logic           [  DataW-1:0] wr_arg0_value;
+  logic           [  DataW-1:0] wr_arg1_value;
   logic                         launch_ok;
+  logic                         launch_beat;
+  logic                         launch_to_rsp;
+  logic                         acq_dup;
   logic                         launch_sends_req;
-  logic                         launch_sends_rsp;
   logic                         acq_launch;
   logic                         rel_launch;
   win_ctl_t                     launch_ctl;
@@ -161,8 +169,9 @@ module cmg_agent_window
     return flit;
   endfunction
 
-  // write decode
+  // write decode, the window selected one-hot by the front end
   always_comb begin
+    logic [$bits(win_ctl_t)-1:0] pick;
     wr_window = reg_wr_i.word[WindowW+3:4];
     wr_offset = {reg_wr_i.word[3:0], 3'b000};
     wr_page   = reg_wr_i.word[RegWordW-1];
@@ -171,7 +180,15 @@ module cmg_agent_window
     end
     wr_data = reg_wr_i.data & wr_mask;
     wr_any_strobe = |reg_wr_i.strb;
-    current = wins_q[wr_window];
+    pick = '0;
+    wr_arg0_value = '0;
+    wr_arg1_value = '0;
+    for (int unsigned w = 0; w < NumWindows; w++) begin
+      pick = pick | ({$bits(win_ctl_t) {reg_wr_i.window[w]}} & wins_q[w]);
+      wr_arg0_value = wr_arg0_value | ({DataW{reg_wr_i.window[w]}} & arg0_q[w]);
+      wr_arg1_value = wr_arg1_value | ({DataW{reg_wr_i.window[w]}} & arg1_q[w]);
+    end
+    current = win_ctl_t'(pick);
 
     wr_arg0 = !wr_page && wr_offset == WinArg0;
     wr_arg1 = !wr_page && wr_offset == WinArg1;
@@ -200,6 +217,21 @@ module cmg_agent_window
   assign rel_index_o  = current.next;
   assign rel_clear_o  = wr_data[CmdClearPoisonBit];
 
+  always_comb begin
+    acq_dup = 1'b0;
+    for (int unsigned i = 0; i < NumNext; i++) begin
+      acq_dup = acq_dup || (next_live_i[i] && next_word_i[i] == acq_addr_o[LockAddrW-1:3]);
+    end
+  end
+
+  // A launch waits for room in the queue it may use, whatever its checks decide, so that
+  // reg_wr_ready_o does not depend on the write data. A LOCK_ACQ also waits while every free
+  // NEXT register still owes its STAT or lease record.
+  assign launch_beat = wr_launch && wr_any_strobe && launch_ok;
+  assign launch_to_rsp = wr_offset == WinLockRel && next_succ_i[current.next];
+  assign wr_stall = launch_beat && ((launch_to_rsp ? !rsp_space_i : !req_space_i) ||
+                                    (wr_offset == WinLockAcq && acq_has_free_i && !acq_can_alloc_i));
+
   // launch outcome
   always_comb begin
     logic             [  SyncAddrW-1:0] sync_addr;
@@ -215,11 +247,9 @@ module cmg_agent_window
 
     launch_ctl = current;
     launch_sends_req = 1'b0;
-    launch_sends_rsp = 1'b0;
     launch_req_o = '0;
     acq_launch = 1'b0;
     rel_launch = 1'b0;
-    wr_stall = 1'b0;
 
     sync_addr = wr_data[CmdSyncAddrLsb+:SyncAddrW];
     size64 = wr_data[CmdSizeBit];
@@ -231,16 +261,16 @@ module cmg_agent_window
     amo.op = cmg_amo_op_e'(wr_data[CmdAmoOpLsb+:4]);
     amo.size64 = size64;
     amo.wake = cmg_wake_e'(wr_data[CmdWakeLsb+:2]);
-    amo.operand = arg0_q[wr_window];
-    amo.compare = arg1_q[wr_window];
+    amo.operand = wr_arg0_value;
+    amo.compare = wr_arg1_value;
 
     range = '0;
     range.domain = wr_data[CmdDomainLsb+:DomainW];
     range.base = wr_data[CmdRangeBaseLsb+:RangeAddrW];
-    range_size = RangeSizeW'(arg0_q[wr_window]);
+    range_size = RangeSizeW'(wr_arg0_value);
     range.size = range_size;
     range_limit = RangeLimitW'(range.base) + RangeLimitW'(range_size);
-    range_misuse = arg0_q[wr_window] == '0 || arg0_q[wr_window] > DataW'(RangeSizeMax) ||
+    range_misuse = wr_arg0_value == '0 || wr_arg0_value > DataW'(RangeSizeMax) ||
         range_limit > (RangeLimitW'(1) << RangeAddrW) ||
         32'(cmg_domain_slice(range.domain)) >= Cfg.num_slices ||
         (current.state == WinCollecting &&
@@ -257,15 +287,13 @@ module cmg_agent_window
           if (acq_addr_o[2:0] != '0) begin
             launch_ctl.state = WinDone;
             launch_ctl.code  = StMisuse;
-          end else if (acq_dup_i) begin
+          end else if (acq_dup) begin
             launch_ctl.state = WinDone;
             launch_ctl.code  = StDupLock;
           end else if (!acq_has_free_i) begin
             launch_ctl.state = WinDone;
             launch_ctl.code  = StNoNext;
           end else begin
-            // a free register whose STAT or lease record is still queued cannot be reused yet
-            wr_stall = !acq_can_alloc_i;
             launch_sends_req = 1'b1;
             acq_launch = 1'b1;
             launch_ctl.state = WinPending;
@@ -279,8 +307,7 @@ module cmg_agent_window
           launch_ctl.state = WinDone;
           if (current.state == WinHoldLock) begin
             rel_launch = 1'b1;
-            launch_sends_req = !rel_handoff_i;
-            launch_sends_rsp = rel_handoff_i;
+            launch_sends_req = !launch_to_rsp;
             launch_ctl.code = StOk;
           end else begin
             launch_ctl.code = StNotHeld;
@@ -416,14 +443,18 @@ module cmg_agent_window
         end
       endcase
     end
-
-    wr_stall = wr_stall || (launch_sends_req && !req_space_i) || (launch_sends_rsp && !rsp_space_i);
   end
 
+  // operand and page register writes never stall
+  assign wr_open = reg_wr_valid_i && enable_i && !clear_i;
   assign reg_wr_ready_o = enable_i && !clear_i && !wr_stall;
-  assign wr_fire = reg_wr_valid_i && reg_wr_ready_o;
+  assign wr_fire = wr_open && !wr_stall;
+  assign acq_beat_o = wr_fire && launch_beat && wr_offset == WinLockAcq;
   assign acq_fire_o = wr_fire && acq_launch;
   assign rel_fire_o = wr_fire && rel_launch;
+  // the request queue takes an entry for every launch beat, and launch_req_valid_o or the NEXT
+  // registers' own launch later in the cycle say whether it is sent
+  assign launch_o = wr_fire && launch_beat && !launch_to_rsp;
   assign launch_req_valid_o = wr_fire && launch_sends_req && !acq_launch && !rel_launch;
 
   // read decode
@@ -530,10 +561,10 @@ module cmg_agent_window
     end else begin
       logic [IrqW-1:0] status;
       status = irq_status_q;
-      if (wr_fire && reg_wr_i.word == PageIrqStatus[PageAddrW-1:3]) begin
+      if (wr_open && reg_wr_i.word == PageIrqStatus[PageAddrW-1:3]) begin
         status = status & ~wr_data[IrqW-1:0];
       end
-      if (wr_fire && reg_wr_i.word == PageIrqEnable[PageAddrW-1:3] && reg_wr_i.strb[0]) begin
+      if (wr_open && reg_wr_i.word == PageIrqEnable[PageAddrW-1:3] && reg_wr_i.strb[0]) begin
         irq_enable_q <= wr_data[IrqW-1:0];
       end
       status[IrqDoorbell] = status[IrqDoorbell] || doorbell_i;
@@ -555,13 +586,15 @@ module cmg_agent_window
         arg0_q[w] <= '0;
         arg1_q[w] <= '0;
       end
-    end else if (wr_fire && (wr_arg0 || wr_arg1)) begin
-      for (int unsigned b = 0; b < DataW / 8; b++) begin
-        if (reg_wr_i.strb[b] && wr_arg0) begin
-          arg0_q[wr_window][b*8+:8] <= reg_wr_i.data[b*8+:8];
-        end
-        if (reg_wr_i.strb[b] && wr_arg1) begin
-          arg1_q[wr_window][b*8+:8] <= reg_wr_i.data[b*8+:8];
+    end else if (wr_open) begin
+      for (int unsigned w = 0; w < NumWindows; w++) begin
+        for (int unsigned b = 0; b < DataW / 8; b++) begin
+          if (reg_wr_i.window[w] && reg_wr_i.strb[b] && wr_arg0) begin
+            arg0_q[w][b*8+:8] <= reg_wr_i.data[b*8+:8];
+          end
+          if (reg_wr_i.window[w] && reg_wr_i.strb[b] && wr_arg1) begin
+            arg1_q[w][b*8+:8] <= reg_wr_i.data[b*8+:8];
+          end
         end
       end
     end
@@ -594,7 +627,7 @@ module cmg_agent_window
     rsp_unexpected = 1'b0;
     for (int unsigned w = 0; w < NumWindows; w++) begin
       wins_d[w] = wins_q[w];
-      if (wr_fire && wr_launch && wr_window == WindowW'(w)) begin
+      if (wr_fire && wr_launch && reg_wr_i.window[w]) begin
         wins_d[w] = launch_ctl;
       end
       if (grant_valid_i && grant_window_i == WindowW'(w)) begin
@@ -682,6 +715,10 @@ module cmg_agent_window
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) launch_req_valid_o |-> req_space_i)
   else $error("window launch without request queue space");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      launch_req_valid_o || acq_fire_o || (rel_fire_o && !launch_to_rsp) |-> launch_o)
+  else $error("request launch without its queue entry");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(held_q && rsp_valid_q))
   else $error("held WAIT read and ordinary read response at once");

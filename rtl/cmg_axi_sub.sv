@@ -156,23 +156,26 @@ module cmg_axi_sub
   logic                       w_last;
   logic                       w_ready;
   logic                       w_fire;
-  logic                       w_slot_ready;
-  logic                       w_slot_valid;
+  logic                       w_room;
+  logic                       w_head_valid_q;
   write_beat_t                w_beat;
-  write_beat_t                w_slot;
+  write_beat_t                w_head_q;
   logic        [AxiStrbW-1:0] w_lanes;
 
   assign w_beat_addr = write_busy_q ? write_addr_q : aw_head.addr;
   assign w_last = write_count_q == aw_head.len;
-  assign w_ready = port_open & aw_head_valid & w_slot_ready;
+  assign w_ready = port_open & aw_head_valid & w_room;
   assign w_fire = axi_req_i.w_valid & w_ready;
   assign aw_pop = w_fire & w_last;
   assign w_lanes = beat_lanes(w_beat_addr, aw_head.size);
 
+  // the window is decoded from the beat address, which is known before the data
   always_comb begin
     w_beat.id = aw_head.id;
     w_beat.last = w_last;
     w_beat.access.word = w_beat_addr[PageAddrW-1:3];
+    w_beat.access.window = '0;
+    w_beat.access.window[w_beat_addr[7+:WindowW]] = !w_beat_addr[PageAddrW-1];
     w_beat.access.data = axi_req_i.w.data;
     w_beat.access.strb = axi_req_i.w.strb & w_lanes;
   end
@@ -197,25 +200,41 @@ module cmg_axi_sub
     end
   end
 
-  // one-cycle slot toward the core, two entries so WREADY does not wait on reg_wr_ready_i
-  cmg_fifo #(
-      .data_t(write_beat_t),
-      .Depth (BeatSlots)
-  ) u_w_slot (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (clear_i),
-      .in_valid_i (w_fire),
-      .in_ready_o (w_slot_ready),
-      .in_data_i  (w_beat),
-      .out_valid_o(w_slot_valid),
-      .out_ready_i(reg_wr_valid_o & reg_wr_ready_i),
-      .out_data_o (w_slot),
-      .count_o    ()
-  );
+  // Two beat registers toward the core, so that WREADY does not wait on reg_wr_ready_i. The core
+  // reads the head register directly, because its decode has no time for a read multiplexer.
+  logic w_head_pop;
+  logic w_spare_valid_q;
+  write_beat_t w_spare_q;
 
-  assign reg_wr_valid_o = w_slot_valid & ~clear_i;
-  assign reg_wr_o = w_slot.access;
+  assign w_room = ~w_spare_valid_q;
+  assign w_head_pop = reg_wr_valid_o & reg_wr_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_head_valid_q  <= 1'b0;
+      w_spare_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      w_head_valid_q  <= 1'b0;
+      w_spare_valid_q <= 1'b0;
+    end else begin
+      w_head_valid_q  <= w_spare_valid_q | w_fire | (w_head_valid_q & ~w_head_pop);
+      w_spare_valid_q <= w_spare_valid_q ? ~w_head_pop : w_fire & w_head_valid_q & ~w_head_pop;
+    end
+  end
+
+  // a register that is empty or being emptied takes whatever is offered, and its valid bit
+  // says whether that was a beat
+  always_ff @(posedge clk_i) begin
+    if (!w_head_valid_q || w_head_pop) begin
+      w_head_q <= w_spare_valid_q ? w_spare_q : w_beat;
+    end
+    if (!w_spare_valid_q) begin
+      w_spare_q <= w_beat;
+    end
+  end
+
+  assign reg_wr_valid_o = w_head_valid_q & ~clear_i;
+  assign reg_wr_o = w_head_q.access;
 
   // write completion and B
   logic                    done_due_q;
@@ -248,8 +267,8 @@ module cmg_axi_sub
     end else begin
       done_due_q <= reg_wr_valid_o & reg_wr_ready_i;
       if (reg_wr_valid_o && reg_wr_ready_i) begin
-        done_last_q <= w_slot.last;
-        done_id_q   <= w_slot.id;
+        done_last_q <= w_head_q.last;
+        done_id_q   <= w_head_q.id;
       end
       if (done_due_q) begin
         burst_err_q <= done_last_q ? 1'b0 : burst_err;
@@ -443,9 +462,17 @@ module cmg_axi_sub
   a_wlast_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_fire |-> axi_req_i.w.last == w_last);
 
+  a_spare_behind_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_spare_valid_q |-> w_head_valid_q);
+
+  a_window_decode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    reg_wr_valid_o |-> reg_wr_o.window == (reg_wr_o.word[RegWordW-1] ? '0 :
+                                           NumWindows'(1) << reg_wr_o.word[4+:WindowW]));
+
   a_w_reaches_core :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    w_fire && !w_slot_valid |=> reg_wr_valid_o || clear_i);
+    w_fire && !w_head_valid_q |=> reg_wr_valid_o || clear_i);
 
   a_reg_wr_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -569,10 +569,12 @@ package cmg_pkg;
 
   localparam int unsigned RegWordW = PageAddrW - 3;
 
+  // window is the one-hot decode of the word's window, zero for a page register
   typedef struct packed {
-    logic [RegWordW-1:0] word;
-    logic [DataW-1:0]    data;
-    logic [7:0]          strb;
+    logic [RegWordW-1:0]   word;
+    logic [NumWindows-1:0] window;
+    logic [DataW-1:0]      data;
+    logic [7:0]            strb;
   } cmg_reg_wr_t;
 
   typedef struct packed {logic [RegWordW-1:0] word;} cmg_reg_rd_t;

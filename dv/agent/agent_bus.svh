@@ -19,6 +19,16 @@ function automatic logic [PageAddrW-1:0] win_addr(int window, logic [6:0] offset
   return PageAddrW'(window * WindowStride) + PageAddrW'(offset);
 endfunction
 
+// the one-hot window that the front end sends with a write beat
+function automatic logic [NumWindows-1:0] window_select(logic [PageAddrW-1:0] addr);
+  logic [NumWindows-1:0] select;
+  select = '0;
+  if (addr < PageIrqStatus) begin
+    select[addr/WindowStride] = 1'b1;
+  end
+  return select;
+endfunction
+
 // one write beat; returns the error the agent answered
 task automatic bus_write(logic [PageAddrW-1:0] addr, logic [DataW-1:0] data, output bit err,
                          input logic [7:0] strb = 8'hff);
@@ -48,6 +58,7 @@ task automatic bus_write(logic [PageAddrW-1:0] addr, logic [DataW-1:0] data, out
   @(negedge clk);
   reg_wr_valid = 1'b1;
   reg_wr.word = addr[PageAddrW-1:3];
+  reg_wr.window = window_select(addr);
   reg_wr.data = data;
   reg_wr.strb = strb;
   do begin

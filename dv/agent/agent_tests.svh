@@ -116,6 +116,7 @@ task automatic test_fwd_orders();
     // the beat is presented now and accepted at the end of this cycle
     reg_wr_valid = 1'b1;
     reg_wr.word = win_addr(2, WinLockRel) >> 3;
+    reg_wr.window = window_select(win_addr(2, WinLockRel));
     reg_wr.data = '0;
     reg_wr.strb = '1;
     @(posedge clk);

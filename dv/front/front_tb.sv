@@ -550,6 +550,11 @@ module front_tb;
                exp_wr.strb
                ));
         end
+        // the window of a window register, one-hot, and none for a page register
+        if (reg_wr.window != (exp_wr.word >= RegWordW'(PageIrqStatus >> 3) ? '0 :
+                              NumWindows'(1) << (exp_wr.word / (WindowStride / 8)))) begin
+          fail($sformatf("register write word %0d selects windows %b", reg_wr.word, reg_wr.window));
+        end
         for (int unsigned lane = 0; lane < AxiStrbW; lane++) begin
           if (exp_wr.strb[lane]) begin
             if (reg_wr.data[lane*8+:8] != exp_wr.data[lane*8+:8]) begin

@@ -59,13 +59,30 @@ sends in reply is generated later from that register.
 =================  ========  ==========================================================
 signal             dir       meaning
 =================  ========  ==========================================================
-reg_wr_*           front>    one write beat (word address, data, strobes)
+reg_wr_*           front>    one write beat (word address, one-hot window, data, strobes)
 reg_wr_done, _err  <core     one pulse per accepted write, the cycle after, in order
 reg_rd_*           front>    one read beat, at most one outstanding
 reg_rd_rsp_*       <core     read data, held back for a WAIT read on a PENDING window
 wait_held          <core     a WAIT read is held and its data not yet returned
 irq                <core     IRQ_STATUS & IRQ_ENABLE is not zero
 =================  ========  ==========================================================
+
+A write beat is decoded and, when it launches, queued in the cycle after its
+W handshake, which the acquire budget needs. The front end therefore holds
+each beat in a register of its own (a second register takes the next beat
+while the core stalls), together with the one-hot window decoded from the
+beat address, and the W data carries nothing else. Within that cycle the
+core keeps the stall apart from the launch checks. A launch beat is held
+only while the queue it may use is full, or, for LOCK_ACQ, while every free
+NEXT register still owes its STAT or lease record, whatever the checks of
+its data then decide. The checks compare the command with summaries that
+the NEXT registers export from their flops (live, successor known, lock
+word), so no signal goes from the window to the NEXT registers and back.
+Every launch beat that may send a request writes a request queue entry, and
+an entry whose launch sent nothing (a refusal with an error code) is dropped
+at the queue head without reaching the NI. The acquire updates its NEXT
+register after every other update, because the FREE register it takes
+meets no send, forward or response in that cycle.
 
 Home slice
 ----------
@@ -1079,9 +1096,10 @@ stages). Every flop of control state has it. tile_rst_ni passes through
 ``cmg_sync`` (2 stages) on both edges and acts as a synchronous clear of the
 tile's front end, windows, IRQ registers and gate outputs. An asynchronous
 tile reset would corrupt the NEXT registers and network logic that keep
-running. Data registers (ARG0, ARG1, RESULT, NEXT register lock words and
-wait counters) have no reset because nothing reads them before they are
-written.
+running. ARG0 and ARG1 are reset by both, because software can read them
+and a launch can use them before any write. Data registers (RESULT, NEXT
+register lock words and wait counters) have no reset because nothing reads
+them before they are written.
 
 Synthesis and layout
 ====================

@@ -75,9 +75,9 @@ $(addprefix elab-,$(TOPS)): elab-%:
 model:
 	$(MAKE) -C dv/murphi all reference faults
 
-# SymbiYosys proofs
+# SymbiYosys proofs of dv/formal/proofs.lst, failing on any result but a pass
 formal:
-	bash dv/formal/noc/run.sh $(BUILD)/formal
+	bash dv/formal/run.sh $(BUILD)/formal
 
 # planted one-line faults of the enabled units, each on a copy of the RTL
 mutants:

@@ -7,3 +7,4 @@ rtl/cmg_noc_router.sv
 rtl/cmg_noc_ni.sv
 dv/noc/tb_noc_mesh.sv
 dv/noc/tb_noc.sv
+dv/formal/noc/cmg_noc_router_props.sv

@@ -1,0 +1,19 @@
+[options]
+mode prove
+depth 6
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS --top qlock_formal cmg_pkg.sv cmg_fifo.sv cmg_ram_1r1w_row0.sv cmg_qlock_home.sv qlock_formal.sv
+prep -top qlock_formal
+memory_map
+opt -fast
+
+[files]
+rtl/cmg_pkg.sv
+rtl/cmg_fifo.sv
+dv/formal/cmg_ram_1r1w_row0.sv
+rtl/cmg_qlock_home.sv
+dv/formal/qlock/qlock_formal.sv

@@ -19,3 +19,4 @@ rtl/cmg_slice_local.sv
 rtl/cmg_slice_merge.sv
 rtl/cmg_slice.sv
 dv/qlock/tb_qlock.sv
+dv/formal/qlock/cmg_qlock_home_props.sv

@@ -14,6 +14,7 @@ module qlock_formal
     input logic             rsp_ready_i
 );
 
+  localparam int unsigned Ways = Cfg.lock_ways;
   localparam int unsigned WordW = LockAddrW - 3;
   localparam int unsigned Words = 8;
   // codes of the home's op_e, which the harness cannot name
@@ -143,7 +144,7 @@ module qlock_formal
   end
 
   // properties
-  logic [LockWays-1:0][EntryW-1:0] row;
+  logic [Ways-1:0][EntryW-1:0] row;
   logic                            tail_ok;
 
   assign row = u_home.u_table.row0_q;
@@ -151,7 +152,7 @@ module qlock_formal
   // every TAIL in the table is the last ACQ taken for its word
   always_comb begin
     tail_ok = 1'b1;
-    for (int way = 0; way < LockWays; way++) begin
+    for (int way = 0; way < Ways; way++) begin
       for (int w = 0; w < Words; w++) begin
         if (row[way][EntryW-1] && row[way][EntryW-2-:WordW] == WordW'(w) && row[way][TileIdW+NextW+1]) begin
           if (!last_valid_q[w] || row[way][NextW+1+:TileIdW] != last_tile_q[w]
@@ -166,8 +167,8 @@ module qlock_formal
   always_comb begin
     if (!first_q) begin
       // at most one entry, so one TAIL, per lock word
-      for (int first = 0; first < LockWays; first++) begin
-        for (int second = first + 1; second < LockWays; second++) begin
+      for (int first = 0; first < Ways; first++) begin
+        for (int second = first + 1; second < Ways; second++) begin
           assert (!(row[first][EntryW-1] && row[second][EntryW-1]
                     && row[first][EntryW-2-:WordW] == row[second][EntryW-2-:WordW]));
         end
@@ -188,7 +189,7 @@ module qlock_formal
       // table as the operations ahead left it, and the table's words lie in set 0
       assert (tail_ok);
       assert (!decide_table || u_home.current == row);
-      for (int way = 0; way < LockWays; way++) begin
+      for (int way = 0; way < Ways; way++) begin
         assert (!row[way][EntryW-1] || row[way][EntryW-2-:WordW-3] == '0);
       end
       assert (!u_home.sweep_active_q);

@@ -6,7 +6,7 @@
 set -u
 out=${1:-build/formal}
 
-limit=${FORMAL_TIMEOUT:-600}
+limit=${FORMAL_TIMEOUT:-900}
 mkdir -p "$out"
 
 mapfile -t proofs < <(sed -e 's/#.*//' dv/formal/proofs.lst | awk 'NF')

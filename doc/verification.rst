@@ -261,6 +261,113 @@ The following must each be reached at least once by make test:
   a wake pass, every AMO kind on both sizes with every wake mode, the ECC
   bypass, the waiter table full, and a barrier with one member.
 
+Formal proofs
+=============
+
+make formal runs every line of ``dv/formal/proofs.lst`` with SymbiYosys and
+prints each proof's name, mode, depth, verdict and run time. Anything but a
+pass fails the target: a counterexample, an induction that does not close
+(UNKNOWN), a tool error, and a run longer than 900 seconds
+(``FORMAL_TIMEOUT``). Yosys reads the RTL through read_slang, which takes
+immediate assertions and one-expression ``assert property`` only, so every
+property is written twice. The harness under ``dv/formal/<area>/``
+instantiates the unit at ``CmgCfgReduced``, adds the shadow state the
+property needs and states it as immediate assertions. For the router and the
+queue-lock home, a bind module (``cmg_<unit>_props``) states the same
+properties as concurrent SVA and is compiled into the unit's Verilator bench
+through its file list, so they also run at the full sizes. The AMO unit has no
+bind module yet, and its bench checks results against its own model.
+
+Harnesses build their requests from a few free fields and constants, so that
+the unused bits of every register fold away, and they restrict addresses to a
+few values where noted. Units with a clearing sweep are started in the state
+the sweep leaves (pipeline and queues empty, memory zero), because the sweep
+is longer than any useful bound. The sweep itself is covered by simulation
+only (qlock_sweep, amo_sweep and the random-init top-level tests). Where a
+harness replaces ``cmg_ram_1r1w`` by ``dv/formal/cmg_ram_1r1w_row0.sv``, the
+stand-in stores row 0 alone and asserts that every read addresses row 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 48 18
+
+   * - proof
+     - unit
+     - property
+     - mode and depth
+   * - noc_credit
+     - cmg_noc_output and cmg_noc_input on one link
+     - The credits held upstream, the flit on the link, the credit on its way
+       back and the flits in the downstream buffer add up to the buffer depth
+       for each class.
+     - k-induction, 8
+   * - noc_fifo_order
+     - cmg_fifo, 4 entries
+     - One tagged entry leaves after exactly the entries that were ahead of it,
+       with its data unchanged, and stays in the buffer until it leaves.
+     - k-induction, 4
+   * - noc_arbiter
+     - cmg_noc_rr_arb
+     - At an output arbiter whose requests come from k inputs, a waiting input
+       sees at most k - 1 grants to others before its own. At a class arbiter
+       whose grants may be refused, at most two turns of other classes start
+       while a class waits, and a refused grant keeps its turn.
+     - k-induction, 8
+   * - noc_switch
+     - cmg_noc_router at node (1, 1)
+     - Every class buffer holds only its own class and the XY route of every
+       entry. An input pops exactly the head of its picked class and only
+       when the output of that route grants it. An output grants at most one
+       input, and its link carries exactly the granted flit one cycle later.
+     - k-induction, 3
+   * - qlock_home
+     - cmg_qlock_home (16 sets of 2 ways), 8 lock words in set 0
+     - At most one entry, so one TAIL, per lock word. A REL never produces a
+       GRANT or a FWD. Every FWD is sent to the tile and NEXT register of the
+       ACQ taken before it for that lock. The decide stage sees the set as the
+       operations ahead left it.
+     - k-induction, 6
+   * - amo_unit
+     - cmg_amo_unit, AMOs on sync word 0 with operands sign-extended from 8
+       bits
+     - Every AMO answers OK with the old value that a serial execution of the
+       accepted AMOs gives, computed by a reference written from the
+       interface tables, while single-bit errors are injected into any of the
+       72 stored bits. Every bypass source and the memory hold the word of the
+       serial order.
+     - bounded, 8 cycles
+
+The router is proved in parts, because a whole-router check that tracked one
+tagged flit from an input to an output did not reach depth 8 in ten minutes.
+A flit written into a class buffer leaves it once and in order
+(noc_fifo_order), only toward the output its route names, and appears
+unchanged on that output's link one cycle later (noc_switch), so no flit is
+lost, duplicated or reordered within a class between one input and one
+output. The arbitration bound of the microarchitecture manual follows from
+noc_arbiter: at most two turns of other classes come first, each lasts at most
+5 cycles because the output of that class serves at most 4 other inputs before
+it, and the flit's own output then serves at most k - 1 others. Both
+whole-router properties run as concurrent SVA on every router of the noc
+benches (``cmg_noc_router_props``), with the bound counted in grants of the
+head's output as the manual states it.
+
+The amo_unit proof is bounded because the induction step did not close
+within ten minutes, most of which the solver spends on the SECDED decoders.
+Eight cycles from the sweep's end let three same-word AMOs pass through
+every bypass source and a read follow an injected write.
+
+The following properties of the plan are not proved, because no harness was
+finished for them in this release. Simulation covers them:
+
+* cmg_waiter: every recorded WAIT answered exactly once, and a wake-one
+  answering the oldest waiter whose lanes overlap the bytes written (waiter
+  bench, top_wait_wake).
+* cmg_barrier: one release per counted arrival and none unowed (barrier
+  bench, reference model per episode).
+* cmg_range_home: no overlap between held entries of different tiles,
+  all-or-nothing group grants, and no waiting group granted while an older
+  compatible group of its domain waits (range bench, reference model).
+
 Model checking
 ==============
 
@@ -289,26 +396,20 @@ make model runs the models outside CI:
 Make targets
 ============
 
-========== ==================================================================
-target     runs
-========== ==================================================================
-make test  builds every line of every ``dv/*/builds.lst`` and runs every line
-           of every ``dv/*/tests.lst``, failing on any test that fails and is
-           not listed in ``dv/known_issues.lst``
-make model the Murphi models above, outside CI
-make lint  Verilator ``-Wall`` with the waivers of ``rtl/lint.vlt``, and slang,
-           on cmg_small and cmg_large
-make elab  Yosys reads the whole design of each build and fails on an
-           unintended latch, combinational loop, undriven or multiply driven
-           net
-========== ==================================================================
-
-make formal runs the SymbiYosys proof of credit conservation on one link of
-one class: the credits held upstream, the flit on the link, the credit on its
-way back and the flits in the downstream buffer always add up to the buffer
-depth. It is an unbounded proof by k-induction of depth 8, read through
-read_slang with the property written as an immediate assertion, and the same
-property runs as concurrent SVA on every link of the noc benches.
+=========== ==================================================================
+target      runs
+=========== ==================================================================
+make test   builds every line of every ``dv/*/builds.lst`` and runs every line
+            of every ``dv/*/tests.lst``, failing on any test that fails and is
+            not listed in ``dv/known_issues.lst``
+make model  the Murphi models above, outside CI
+make lint   Verilator ``-Wall`` with the waivers of ``rtl/lint.vlt``, and slang,
+            on cmg_small and cmg_large
+make elab   Yosys reads the whole design of each build and fails on an
+            unintended latch, combinational loop, undriven or multiply driven
+            net
+make formal the SymbiYosys proofs of the formal section above
+=========== ==================================================================
 
 make mutants applies each row of ``dv/mutants/mutants.tsv`` to a copy of the
 RTL and runs the row's test against it. The rows are deliberate test bugs,

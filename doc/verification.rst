@@ -311,7 +311,7 @@ stand-in stores row 0 alone and asserts that every read addresses row 0.
      - At an output arbiter whose requests come from k inputs, a waiting input
        sees at most k - 1 grants to others before its own. At a class arbiter
        whose grants may be refused, at most two turns of other classes start
-       while a class waits, and a refused grant keeps its turn.
+       while a class waits.
      - k-induction, 8
    * - noc_switch
      - cmg_noc_router at node (1, 1)
@@ -337,8 +337,8 @@ stand-in stores row 0 alone and asserts that every read addresses row 0.
        serial order.
      - bounded, 8 cycles
 
-The router is proved in parts, because a whole-router check that tracked one
-tagged flit from an input to an output did not reach depth 8 in ten minutes.
+The router is proved in parts, because a bounded whole-router check that
+tracked one tagged flit from an input to an output stalled at 7 cycles.
 A flit written into a class buffer leaves it once and in order
 (noc_fifo_order), only toward the output its route names, and appears
 unchanged on that output's link one cycle later (noc_switch), so no flit is
@@ -351,10 +351,11 @@ whole-router properties run as concurrent SVA on every router of the noc
 benches (``cmg_noc_router_props``), with the bound counted in grants of the
 head's output as the manual states it.
 
-The amo_unit proof is bounded because the induction step did not close
-within ten minutes, most of which the solver spends on the SECDED decoders.
-Eight cycles from the sweep's end let three same-word AMOs pass through
-every bypass source and a read follow an injected write.
+The amo_unit proof is bounded because neither k-induction at depth 7 nor
+PDR finished within fifteen minutes. By the pipeline's timing, eight cycles
+from the sweep's end are enough for three same-word AMOs two cycles apart to
+meet every bypass source and for a memory read to follow an injected write.
+No cover point checks that these cases are reached.
 
 The following properties of the plan are not proved, because no harness was
 finished for them in this release. Simulation covers them:

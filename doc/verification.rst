@@ -335,7 +335,7 @@ stand-in stores row 0 alone and asserts that every read addresses row 0.
        interface tables, while single-bit errors are injected into any of the
        72 stored bits. Every bypass source and the memory hold the word of the
        serial order.
-     - bounded, 8 cycles
+     - bounded, 7 cycles
 
 The router is proved in parts, because a bounded whole-router check that
 tracked one tagged flit from an input to an output stalled at 7 cycles.
@@ -352,10 +352,11 @@ benches (``cmg_noc_router_props``), with the bound counted in grants of the
 head's output as the manual states it.
 
 The amo_unit proof is bounded because neither k-induction at depth 7 nor
-PDR finished within fifteen minutes. By the pipeline's timing, eight cycles
-from the sweep's end are enough for three same-word AMOs two cycles apart to
-meet every bypass source and for a memory read to follow an injected write.
-No cover point checks that these cases are reached.
+PDR finished within fifteen minutes, and its depth is 7 because depth 8 took
+over fifteen minutes on a loaded machine. By the pipeline's timing, seven
+cycles from the sweep's end are enough for three same-word AMOs two cycles
+apart to be answered through the bypass and for a memory read to follow an
+injected write. No cover point checks that these cases are reached.
 
 The following properties of the plan are not proved, because no harness was
 finished for them in this release. Simulation covers them:

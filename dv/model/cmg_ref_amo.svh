@@ -1,6 +1,6 @@
   // a window whose AMO or WAIT_ADDR outcome is decided by the sync word model
   localparam logic [3:0] AmoCodeOpen = 4'hf;
-  localparam int unsigned WaiterEntries = 256;
+  localparam int unsigned WaiterEntries = Cfg.waiter_entries;
   localparam int unsigned SliceSyncWords = SliceSyncBytes / 8;
   localparam longint unsigned AmoSearchLimit = 2000000;
   localparam int unsigned AmoMaxCandidates = 256;
@@ -72,8 +72,10 @@
   int unsigned amo_ops_checked = 0;
   longint unsigned amo_search_nodes = 0;
 
+  // a slice with fewer words than its 16 KiB stride ignores the index bits above them
   function automatic int unsigned amo_word_of(logic [SyncAddrW-1:0] sync_addr);
-    return int'(sync_addr[SyncAddrW-1:3]);
+    int unsigned index = int'(sync_addr[SyncAddrW-1:3]);
+    return index - index % SliceSyncWords + index % Cfg.sync_words;
   endfunction
 
   function automatic amo_word_t amo_zero_word();
@@ -284,7 +286,7 @@
     for (int unsigned w = 0; w < NumWindows; w++) begin
       amo_win_op[t][w] = 0;
       amo_win_has_result[t][w] = 1'b0;
-      amo_arg_known[t][w] = '{default: '0};
+      amo_arg_known[t][w] = '{default: '1};
     end
   endfunction
 
@@ -299,7 +301,7 @@
       for (int unsigned w = 0; w < NumWindows; w++) begin
         amo_win_op[t][w] = 0;
         amo_win_has_result[t][w] = 1'b0;
-        amo_arg_known[t][w] = '{default: '0};
+        amo_arg_known[t][w] = '{default: '1};
       end
     end
     for (int unsigned s = 0; s < NumSlices; s++) begin
@@ -366,6 +368,8 @@
   bit sr_result_seen[logic [$bits(amo_word_t)-1:0]];
   longint unsigned sr_nodes;
   int unsigned sr_ghost_ops;
+  bit sr_order_free;
+  bit sr_ecc_free;
 
   function automatic longint unsigned amo_mix(longint unsigned x);
     x ^= x >> 30;
@@ -378,8 +382,14 @@
 
   function automatic longint unsigned amo_state_key(amo_word_t s);
     longint unsigned h = amo_mix(s.value ^ 64'h9e37_79b9_7f4a_7c15);
+    longint unsigned set_hash = 0;
     h = amo_mix(h ^ longint'({s.known, s.err, s.armed}));
-    foreach (sr_wl[k]) h = amo_mix(h ^ longint'(sr_wl[k] + 1));
+    if (sr_order_free) begin
+      foreach (sr_wl[k]) set_hash += amo_mix(longint'(sr_wl[k] + 1));
+      h = amo_mix(h ^ set_hash);
+    end else begin
+      foreach (sr_wl[k]) h = amo_mix(h ^ longint'(sr_wl[k] + 1));
+    end
     return h ^ sr_hash_placed;
   endfunction
 
@@ -557,9 +567,29 @@
     return (v >> 1) == 0;
   endfunction
 
+  // A wait that has no effect on the rest of the order can be placed as soon as it is enabled.
+  // Moving it earlier keeps every order valid: ops it must follow are already placed, and a
+  // wake-all between its old and new place was launched before its answer (else it would have
+  // had to follow the wait). An OK wait qualifies only when no wake-one can see the waiter
+  // list order, and neither it nor a MISMATCH may meet a stored ECC error it would correct.
+  function automatic bit amo_eager(int unsigned i, amo_word_t s);
+    amo_op_t op = sr_op[i];
+    logic [1:0] halves = amo_halves(op.size64, op.high);
+    if (!op.is_wait || op.dropped) return 1'b0;
+    if (op.code == StFull) return 1'b1;
+    if (!sr_ecc_free || s.err != 0 || s.armed) return 1'b0;
+    if (op.code == StMismatch) begin
+      return !(op.operand_known && (s.known & halves) == halves &&
+               amo_view(s, op.size64, op.high) == op.operand);
+    end
+    return op.code == StOk && sr_order_free && op.operand_known && (s.known & halves) == halves &&
+        amo_view(s, op.size64, op.high) == op.operand;
+  endfunction
+
   function automatic void amo_search(amo_word_t s, int unsigned placed);
     longint unsigned key;
     int unsigned prefix = 0;
+    int eager = -1;
     if (sr_nodes > AmoSearchLimit) return;
     sr_nodes++;
     key = amo_state_key(s);
@@ -576,12 +606,19 @@
       return;
     end
     while (prefix < sr_final_order.size() && sr_placed[sr_final_order[prefix]]) prefix++;
-    for (int unsigned t = 0; t < NumTiles; t++) begin
+    for (int unsigned t = 0; t < NumTiles && eager < 0; t++) begin
       int unsigned i;
       if (sr_tile_next[t] >= sr_tile_list[t].size()) continue;
       i = sr_tile_list[t][sr_tile_next[t]];
+      if (sr_need[i] <= prefix && amo_eager(i, s)) eager = int'(t);
+    end
+    for (int unsigned t = 0; t < NumTiles; t++) begin
+      int unsigned i;
+      if (eager >= 0 && t != eager) continue;
+      if (sr_tile_next[t] >= sr_tile_list[t].size()) continue;
+      i = sr_tile_list[t][sr_tile_next[t]];
       if (sr_need[i] > prefix) continue;
-      for (int unsigned v = 0; v < amo_variants(i); v++) begin
+      for (int unsigned v = 0; v < (eager >= 0 ? 1 : amo_variants(i)); v++) begin
         amo_word_t next = s;
         int unsigned saved[$] = sr_wl;
         if (amo_step(i, v, next)) begin
@@ -619,6 +656,9 @@
     sr_nodes = 0;
     sr_hash_placed = 0;
     sr_ghost_ops = 0;
+    sr_order_free = 1'b1;
+    sr_ecc_free = !amo_ecc_possible.exists(word);
+    foreach (starts[k]) if (starts[k].err != 0 || starts[k].armed) sr_ecc_free = 1'b0;
     for (int unsigned t = 0; t < NumTiles; t++) begin
       sr_tile_list[t].delete();
       sr_tile_next[t] = 0;
@@ -634,12 +674,14 @@
       sr_tile_list[op.tile].push_back(k);
       if (op.final_seen) sr_final_order.push_back(k);
       if (op.dropped && op.is_wait) sr_ghost_ops++;
+      if (!op.is_wait && op.wake == WakeOne) sr_order_free = 1'b0;
     end
     sr_final_order.sort() with (sr_op[item].final_cycle);
+    // an answer seen in the cycle of a launch was made before that launch reached its home
     foreach (sr_op[k]) begin
       int unsigned need = 0;
       while (need < sr_final_order.size() &&
-             sr_op[sr_final_order[need]].final_cycle < sr_op[k].launch_cycle) need++;
+             sr_op[sr_final_order[need]].final_cycle <= sr_op[k].launch_cycle) need++;
       sr_need.push_back(need);
     end
 

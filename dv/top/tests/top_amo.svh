@@ -1,7 +1,7 @@
   // far atomics and wait-on-address
 
   localparam int unsigned SliceSyncWords = SliceSyncBytes / 8;
-  localparam int unsigned WaiterEntries = 256;
+  localparam int unsigned WaiterEntries = Cfg.waiter_entries;
   localparam longint unsigned SyncClearAllowance = 6000;
 
   bit amo_stop = 1'b0;
@@ -157,6 +157,7 @@
   `include "tests/top_amo_reset.svh"
   `include "tests/top_wait.svh"
   `include "tests/top_wait_tile_reset.svh"
+  `include "tests/top_wait_full_words.svh"
 
   function automatic int unsigned amo_number(string name);
     case (name)
@@ -170,6 +171,7 @@
       "top_wait_full": return 8;
       "top_wait_gate_race": return 9;
       "top_wait_tile_reset": return 10;
+      "top_wait_full_words": return 11;
       default: return 0;
     endcase
   endfunction
@@ -240,6 +242,12 @@
   initial begin
     wait (amo_selected == 10);
     test_wait_tile_reset();
+    amo_finished = 1'b1;
+  end
+
+  initial begin
+    wait (amo_selected == 11);
+    test_wait_full_words();
     amo_finished = 1'b1;
   end
 

@@ -86,11 +86,13 @@
       amo_waiting[t].delete();
     end
 
-    // ARG0 has no reset, so only the old value seen by the AMO is known
+    // ARG0 reads zero after rst_ni, so the OR leaves the word at zero
     finish_window(0, NumWindows - 1, status);
     if (status != {2'b00, StOk}) error($sformatf("AMO launched at rst_ni end ended %0h", status));
     axi_read(0, reg_addr(NumWindows - 1, WinResult), old, resp);
     if (old != 0) error($sformatf("AMO launched at rst_ni end saw %0h", old));
+    amo_ok(0, NumWindows - 1, fresh, AmoLoad, 1'b1, WakeNone, '0, old);
+    if (old != 0) error($sformatf("word after the OR of the zero ARG0 holds %0h", old));
     finish_window(1, NumWindows - 1, status);
     if (status != {1'b1, 1'b0, StOk}) error($sformatf("acquire at rst_ni end ended %0h", status));
     lock_release(1, NumWindows - 1);

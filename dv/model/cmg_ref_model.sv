@@ -422,6 +422,9 @@ module cmg_ref_model #(
                      wait_read ? "WAIT" : "STATUS", hex(data[5:0]), state.state, state.code));
       return;
     end
+    if (state.state == WinPending && state.op == OpRange) begin
+      range_prompt_check(t, w, data[3:0], wait_read, ar_cycle);
+    end
     if (state.state == WinPending && data[3:0] != StPending) begin
       if (state.op == OpAcq) begin
         if (data[3:0] == StOk && data[5]) observe_grant(t, w, data[4]);
@@ -625,6 +628,7 @@ module cmg_ref_model #(
           end
           continue;
         end
+        if (rsp.aw_ready || rsp.w_ready || rsp.ar_ready) range_port_open(t);
 
         if (cycle < reset_end_cycle) begin
           if (rsp.aw_ready || rsp.w_ready || rsp.ar_ready || rsp.b_valid || rsp.r_valid) begin
@@ -682,6 +686,7 @@ module cmg_ref_model #(
       end
       apb_monitor();
       amo_tick();
+      range_tick();
       counters_tick();
     end
   end

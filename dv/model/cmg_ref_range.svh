@@ -10,6 +10,14 @@
   localparam longint unsigned RangeLag = 4000;
   localparam longint unsigned RangeSkew = 500;
 
+  // A wake pass grant is bounded at the ports by 2(h1 + h2) + base + n + k cycles, base 20
+  // after a RANGE_END and 15 after a PURGE. The bound ends at wake_o, which the model does not
+  // see, so it checks the R of a WAIT read held on the window, allowing for the gate exit.
+  localparam int unsigned RangeEndBase = 20;
+  localparam int unsigned RangePurgeBase = 15;
+  localparam int unsigned RangeReadSlack = 12;
+  localparam longint unsigned RangeGiveUp = 2000;
+
   typedef struct {
     logic [RangeAddrW:0] base;
     logic [RangeAddrW:0] last;
@@ -71,6 +79,18 @@
   int unsigned bar_members[NumBarriers];
   int unsigned bar_arrived[NumBarriers][$];
   int unsigned barrier_release_count[NumSlices];
+
+  // grant bounds of wake passes, checked only when a test sets range_prompt at zero load
+  bit range_prompt = 1'b0;
+  longint unsigned range_due[NumWinIds];
+  int unsigned range_limit[NumWinIds];
+  int unsigned range_due_tile[NumWinIds];
+  bit range_due_open[NumWinIds];
+  bit range_port_closed[NumTiles];
+  longint unsigned pass_ref;
+  int unsigned pass_base;
+  int unsigned pass_source;
+  int unsigned pass_extra;
 
   // statistics for tests
   int unsigned range_grants_seen = 0;
@@ -253,6 +273,8 @@
       return StFull;
     end
     home_age[id] = home_next_age++;
+    range_due[id] = Never;
+    range_due_open[id] = 1'b0;
     code = home_decide(d, id, home_entries(d, 1'b1));
     if (code == StPending) begin
       home_waiting[d].push_back(id);
@@ -261,9 +283,30 @@
     return code;
   endfunction
 
-  function automatic void home_pass(int unsigned d);
+  function automatic int unsigned slice_hops(int unsigned tile, int unsigned slice);
+    cmg_node_t node = Cfg.slice_node[slice];
+    int tx = tile % Cfg.mesh_x;
+    int ty = tile / Cfg.mesh_x;
+    return (tx > node.x ? tx - node.x : node.x - tx) + (ty > node.y ? ty - node.y : node.y - ty);
+  endfunction
+
+  // the grant of a pass: reference cycle and bound, the reference of a PURGE being the
+  // reopening of the reset tile's port, which follows the PURGE's injection
+  function automatic void range_grant_due(int unsigned id, int unsigned d, int unsigned n);
+    int unsigned t = id / NumWindows;
+    int unsigned s = d / DomainsPerSlice;
+    range_due[id] = pass_ref;
+    range_due_tile[id] = pass_source;
+    range_due_open[id] = pass_ref == Never;
+    range_limit[id] = 2 * (slice_hops(pass_source, s) + slice_hops(t, s)) + pass_base + n +
+        home_items[id].size() + pass_extra;
+  endfunction
+
+  // returns the items the pass visits
+  function automatic int unsigned home_pass(int unsigned d);
     int unsigned order[$] = home_waiting[d];
     int unsigned held = home_entries(d, 1'b1);
+    int unsigned visited = 0;
     home_block[d] = 1'b0;
     home_block_by_full[d] = 1'b0;
     foreach (order[i]) begin
@@ -276,28 +319,89 @@
         held += home_items[id].size();
         foreach (home_waiting[d][k]) if (home_waiting[d][k] != id) keep.push_back(home_waiting[d][k]);
         home_waiting[d] = keep;
+        range_grant_due(id, d, visited);
       end
       if (code != StPending) predict(id, code);
+      visited += home_items[id].size();
     end
+    return visited;
   endfunction
 
   function automatic void home_release(int unsigned id);
     int unsigned d = home_domain[id];
     home_drop(id);
-    home_pass(d);
+    pass_ref = cycle;
+    pass_base = RangeEndBase;
+    pass_source = id / NumWindows;
+    pass_extra = 0;
+    void'(home_pass(d));
   endfunction
 
-  // PURGE of a tile; a held group starts a wake pass
+  // PURGE of a tile; a pass in every domain where it removed a held or waiting entry, lowest
+  // domain of each slice first
   function automatic void home_purge(int unsigned t);
+    pass_ref = Never;
+    pass_base = RangePurgeBase;
+    pass_source = t;
     for (int unsigned d = 0; d < range_domains; d++) begin
-      bit held = 1'b0;
+      bit removed = 1'b0;
       int unsigned ids[$] = home_members[d];
+      if (d % DomainsPerSlice == 0) pass_extra = 0;
       foreach (ids[i]) begin
         if (ids[i] / NumWindows != t) continue;
-        if (home_state[ids[i]] == HomeHeld) held = 1'b1;
+        if (home_state[ids[i]] == HomeHeld || home_state[ids[i]] == HomeWait) removed = 1'b1;
         home_drop(ids[i]);
       end
-      if (held) home_pass(d);
+      if (removed) begin
+        int unsigned visited = home_pass(d);
+        pass_extra += visited == 0 ? 4 : 5 + visited;
+      end
+    end
+  endfunction
+
+  // the port of a reset tile accepts again: the PURGE bounds start no later than this
+  function automatic void range_port_open(int unsigned t);
+    if (!range_port_closed[t]) return;
+    range_port_closed[t] = 1'b0;
+    for (int unsigned id = 0; id < range_ids; id++) begin
+      if (range_due_open[id] && range_due_tile[id] == t) begin
+        range_due[id] = cycle;
+        range_due_open[id] = 1'b0;
+      end
+    end
+  endfunction
+
+  // a pending window with a predicted grant, read at ar_cycle and answered now
+  function automatic void range_prompt_check(int unsigned t, int unsigned w, logic [3:0] code,
+                                             bit wait_read, longint unsigned ar_cycle);
+    int unsigned id = t * NumWindows + w;
+    longint unsigned due;
+    if (!range_prompt || win[t][w].op != OpRange || win[t][w].final_code != StOk ||
+        range_due[id] == Never)
+      return;
+    due = range_due[id] + range_limit[id];
+    if (code == StPending && ar_cycle > due + RangeReadSlack) begin
+      fail($sformatf("tile %0d window %0d range grant due by cycle %0d (%0d after cycle %0d) still pending at a read of cycle %0d",
+                     t, w, due, range_limit[id], range_due[id], ar_cycle));
+    end else if (code == StOk && wait_read && cycle > (ar_cycle > due ? ar_cycle : due) + RangeReadSlack) begin
+      fail($sformatf("tile %0d window %0d range grant due by cycle %0d (%0d after cycle %0d) answered at cycle %0d",
+                     t, w, due, range_limit[id], range_due[id], cycle));
+    end
+  endfunction
+
+  // a predicted grant that never came
+  function automatic void range_tick();
+    if (!range_prompt) return;
+    for (int unsigned id = 0; id < range_ids; id++) begin
+      int unsigned t = id / NumWindows;
+      int unsigned w = id % NumWindows;
+      if (range_due[id] == Never || win[t][w].state != WinPending || win[t][w].op != OpRange ||
+          win[t][w].final_code != StOk)
+        continue;
+      if (cycle == range_due[id] + range_limit[id] + RangeGiveUp) begin
+        fail($sformatf("tile %0d window %0d predicted range grant not seen %0d cycles after its bound",
+                       t, w, RangeGiveUp));
+      end
     end
   endfunction
 
@@ -519,6 +623,7 @@
 
   function automatic void range_tile_reset(int unsigned t);
     if (range_trace) $display("range [%0d] tile %0d reset", cycle, t);
+    range_port_closed[t] = 1'b1;
     for (int unsigned w = 0; w < range_windows; w++) range_leave(t, w, 1'b1);
     if (!range_built) return;
     home_purge(t);
@@ -534,7 +639,12 @@
       end
       for (int unsigned d = 0; d < range_domains; d++) tile_dom_left[t][d] = 0;
     end
+    for (int unsigned t = 0; t < range_tiles; t++) range_port_closed[t] = 1'b0;
     for (int unsigned id = 0; id < range_ids; id++) begin
+      range_due[id] = Never;
+      range_due_open[id] = 1'b0;
+      range_limit[id] = 0;
+      range_due_tile[id] = 0;
       home_state[id] = HomeNone;
       home_items[id].delete();
       home_discarded[id] = 0;
@@ -565,6 +675,16 @@
 
   function automatic void set_range_exact(int unsigned d, bit exact);
     range_exact[d] = exact;
+  endfunction
+
+  function automatic void set_range_prompt(bit prompt);
+    range_prompt = prompt;
+  endfunction
+
+  function automatic longint unsigned range_grant_bound(int unsigned t, int unsigned w,
+                                                        output int unsigned limit);
+    limit = range_limit[t * NumWindows + w];
+    return range_due[t * NumWindows + w];
   endfunction
 
   function automatic void set_barrier_exact(int unsigned b, bit exact);

@@ -175,6 +175,7 @@
   `include "tests/top_range_capacity.svh"
   `include "tests/top_range_random.svh"
   `include "tests/top_range_barrier.svh"
+  `include "tests/top_range_purge.svh"
 
   function automatic bit range_known(string name);
     case (name)
@@ -185,7 +186,8 @@
           "top_range_random_overlap", "top_range_tile_reset", "top_range_rst_mid_traffic",
           "top_barrier_all", "top_barrier_all_large", "top_barrier_episodes",
           "top_barrier_misuse", "top_barrier_next_during_release",
-          "top_barrier_next_during_release_large":
+          "top_barrier_next_during_release_large", "top_range_purge_unblock",
+          "top_range_purge_two_domains":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -211,6 +213,8 @@
       "top_barrier_misuse": test_barrier_misuse();
       "top_barrier_next_during_release", "top_barrier_next_during_release_large":
       test_barrier_next_during_release();
+      "top_range_purge_unblock": test_range_purge_unblock(1'b0);
+      "top_range_purge_two_domains": test_range_purge_unblock(1'b1);
       default: abort("unknown test");
     endcase
   endtask

@@ -137,6 +137,7 @@ module cmg_ref_model #(
   `include "cmg_ref_range.svh"
   `include "cmg_ref_amo.svh"
   `include "cmg_ref_counters.svh"
+  `include "cmg_ref_locks.svh"
 
   // hashes, written from the interface document
   function automatic logic [2:0] slice_hash(logic [LockAddrW-1:0] a);
@@ -152,8 +153,12 @@ module cmg_ref_model #(
     return slice_hash(a) & (NumSlices - 1);
   endfunction
 
+  // the 34 bits A[39:6] folded into log2(lock_sets) bits, as the interface's 8-bit fold
   function automatic int unsigned lock_set(logic [LockAddrW-1:0] a);
-    return a[13:6] ^ a[21:14] ^ a[29:22] ^ a[37:30] ^ {6'b0, a[39:38]};
+    int unsigned width = $clog2(Cfg.lock_sets);
+    int unsigned set = 0;
+    for (int unsigned i = 0; i < LockAddrW - 6; i++) set ^= int'(a[6+i]) << (i % width);
+    return set;
   endfunction
 
   function automatic logic [AxiAddrW-1:0] beat_addr(cmg_axi_ax_t ax, int unsigned beat);
@@ -228,6 +233,8 @@ module cmg_ref_model #(
     end
     lock_poison[lock] = lock_abandoned.exists(lock) ? PoisonUnknown : poison;
     maybe_next[t].push_back('{lock: lock, abandoned: 1'b0, cycle: cycle});
+    lock_busy_until[lock] = cycle + ReleaseAllowance;
+    lock_evict_scan(lock);
   endfunction
 
   function automatic void observe_grant(int unsigned t, int unsigned w, logic poison);
@@ -287,6 +294,7 @@ module cmg_ref_model #(
         lock = data[LockAddrW-1:0];
         prune_maybe(t);
         win[t][w].lock = lock;
+        if (lock[2:0] == 0) lock_note(lock);
         if (lock[2:0] != 0) begin
           win[t][w].state = WinDone;
           win[t][w].code = StMisuse;
@@ -305,6 +313,7 @@ module cmg_ref_model #(
           lock_waiters[lock].push_back(t * NumWindows + w);
           acq_sent[lock_slice(lock)]++;
         end
+        if (win[t][w].op == OpAcq) lock_evict_scan(lock);
       end
       WinLockRel, WinRangeEnd: begin
         win[t][w].state = WinDone;
@@ -551,6 +560,7 @@ module cmg_ref_model #(
     lock_poison.delete();
     lock_abandoned.delete();
     lock_waiters.delete();
+    locks_reset_all();
     range_reset_all();
     for (int unsigned s = 0; s < NumSlices; s++) acq_sent[s] = 0;
     csr_lease = '0;
@@ -719,7 +729,8 @@ module cmg_ref_model #(
           irq_change_cycle[data[5:0]] = cycle;
         end
       end
-      CsrErrLogPop, CsrCounterClear: ;
+      CsrErrLogPop: errlog_head_seen = 1'b0;
+      CsrCounterClear: ;
       default: return 1'b1;
     endcase
     return 1'b0;
@@ -745,6 +756,11 @@ module cmg_ref_model #(
       CsrDoorbell, CsrErrLogPop, CsrCounterClear: expected = '0;
       CsrErrLogStatus, CsrErrLogData0, CsrErrLogData1: begin
         if (errlog_possible != 0) checked = 1'b0;
+        if (addr == CsrErrLogData0) errlog_low = data;
+        if (addr == CsrErrLogData1 && !errlog_head_seen && data[52-32:49-32] == ErrPoisonEvicted) begin
+          errlog_head_seen = 1'b1;
+          lock_evicted({data[LockAddrW-33:0], errlog_low});
+        end
       end
       default: begin
         if (addr >= CsrSliceBase && (addr - CsrSliceBase) / CsrSliceStride < NumSlices &&

@@ -1,9 +1,10 @@
 module tb_top #(
-    parameter bit Large = 1'b0
+    parameter bit Large = 1'b0,
+    parameter bit Reduced = 1'b0
 );
   import cmg_pkg::*;
 
-  localparam cmg_cfg_t Cfg = Large ? CmgCfgLarge : CmgCfgSmall;
+  localparam cmg_cfg_t Cfg = Large ? CmgCfgLarge : Reduced ? CmgCfgReduced : CmgCfgSmall;
   localparam int unsigned NumTiles = Cfg.num_tiles;
   localparam int unsigned NumSlices = Cfg.num_slices;
 
@@ -60,6 +61,26 @@ module tb_top #(
   // design
   if (Large) begin : g_large
     cmg_large u_dut (
+        .clk_i(clk),
+        .rst_ni(rst_n),
+        .tile_rst_ni(tile_rst_n),
+        .axi_req_i(axi_req),
+        .axi_rsp_o(axi_rsp),
+        .wait_req_o(wait_req),
+        .wait_ack_i(wait_ack),
+        .wake_o(wake),
+        .irq_o(irq),
+        .apb_req_i(apb_req),
+        .apb_rsp_o(apb_rsp)
+    );
+  end else if (Reduced) begin : g_reduced
+    cmg_top #(
+        .Cfg(CmgCfgReduced),
+        .axi_req_t(cmg_axi_req_t),
+        .axi_rsp_t(cmg_axi_rsp_t),
+        .apb_req_t(cmg_apb_req_t),
+        .apb_rsp_t(cmg_apb_rsp_t)
+    ) u_dut (
         .clk_i(clk),
         .rst_ni(rst_n),
         .tile_rst_ni(tile_rst_n),
@@ -503,6 +524,7 @@ module tb_top #(
   `include "tests/top_range.svh"
   `include "tests/top_amo.svh"
   `include "tests/top_mixed.svh"
+  `include "tests/top_lock_table.svh"
 
   // watchdog and error limit, kept out of the test process so that its wait fork only
   // waits for the test's own threads
@@ -555,6 +577,7 @@ module tb_top #(
       "top_gate_entry_race": test_gate_entry_race();
       "top_interrupt_while_gated": test_interrupt_while_gated();
       "top_axi_other_transfer_open": test_axi_other_transfer_open();
+      "top_random_locks_reduced": test_random_locks_reduced();
       default: begin
         if (range_known(test_name)) range_test(test_name);
         else if (amo_known(test_name)) amo_test(test_name);

@@ -1,0 +1,68 @@
+# openroad -exit syn/orfs/pnr_sta.tcl, with WC_LIBS, BC_LIBS and RESULTS in the environment
+define_corners WC BC
+foreach lib $::env(WC_LIBS) { read_liberty -corner WC $lib }
+foreach lib $::env(BC_LIBS) { read_liberty -corner BC $lib }
+read_db $::env(RESULTS)/6_final.odb
+read_sdc $::env(RESULTS)/6_final.sdc
+set_propagated_clock [all_clocks]
+
+# The flow extracts one RC corner, which both library corners use.
+read_spef $::env(RESULTS)/6_final.spef
+
+# cells and area, fill, decap and tap cells left out
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[regexp {^(FILLER|DECAP|TAPCELL)} [$master getName]]} {
+    continue
+  }
+  incr cells
+  if {[$master isBlock]} {
+    incr macros
+  }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+puts [format "cells %d" $cells]
+puts [format "macros %d" $macros]
+puts [format "area %.1f" $area]
+
+# a net with two or more pins and no wire is unrouted
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+    puts "unrouted net [$net getName]"
+  }
+}
+puts [format "unrouted %d" $unrouted]
+
+# worst slack and failing endpoints per corner
+foreach corner {WC BC} {
+  foreach {check delay} {setup max hold min} {
+    set worst [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1 \
+      -sort_by_slack]
+    if {[llength $worst] == 0} {
+      error "no $check path at $corner"
+    }
+    set failing [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 100000 \
+      -endpoint_path_count 1 -slack_max 0.0]
+    set path [lindex $worst 0]
+    puts [format "%s %s %.1f failing %d %s -> %s" $check $corner [get_property $path slack] \
+      [llength $failing] [get_full_name [get_property $path startpoint]] \
+      [get_full_name [get_property $path endpoint]]]
+  }
+}
+
+# worst setup path at WC and worst hold path at BC in full
+report_checks -path_delay max -scenes WC -fields {fanout} -digits 1
+report_checks -path_delay min -scenes BC -fields {fanout} -digits 1

@@ -1,0 +1,47 @@
+#!/usr/bin/env bash
+# usage: syn/orfs/run_pnr.sh <work folder> <module> [top parameter as name=value ...]
+set -euo pipefail
+
+usage="usage: syn/orfs/run_pnr.sh <work folder> <module> [name=value ...]"
+work=$(mkdir -p "${1:?$usage}" && cd "$1" && pwd)
+unit=${2:?$usage}
+shift 2
+root=$(cd "$(dirname "$0")/../.." && pwd)
+: "${FLOW_HOME:?FLOW_HOME must point at the flow directory of OpenROAD-flow-scripts}"
+
+# yosys abc hangs on a long TMPDIR
+export TMPDIR=/tmp
+
+params=()
+for pair in "$@"; do
+  params+=("${pair%%=*}" "${pair#*=}")
+done
+
+flow=(make -f "$FLOW_HOME/Makefile" --no-print-directory
+  DESIGN_CONFIG="$root/syn/orfs/config.mk"
+  DESIGN_NAME="$unit"
+  WORK_HOME="$work"
+  FLOW_VARIANT=pnr
+  VERILOG_TOP_PARAMS="${params[*]}"
+  NUM_CORES="${NUM_CORES:-3}")
+
+cd "$work"
+echo "$unit $*" > unit.txt
+"${flow[@]}" finish > flow.log 2>&1 || {
+  tail -30 flow.log
+  echo "pnr $unit: flow FAILED, log $work/flow.log"
+  exit 1
+}
+
+# timing of the routed design at each corner, and unrouted nets
+export WC_LIBS=$("${flow[@]}" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+export BC_LIBS=$("${flow[@]}" print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')
+export RESULTS=$work/results/asap7/$unit/pnr
+test -n "$WC_LIBS" && test -n "$BC_LIBS"
+openroad -no_init -no_splash -exit -threads "${NUM_CORES:-3}" "$root/syn/orfs/pnr_sta.tcl" \
+  > signoff.rpt 2>&1 || {
+  tail -20 signoff.rpt
+  echo "pnr $unit: timing FAILED, log $work/signoff.rpt"
+  exit 1
+}
+echo "pnr $unit: done in $work"

@@ -82,7 +82,8 @@ def main():
         figures = signoff(f"{folder}/signoff.rpt")
         drc = drc_count(folder, unit)
         slacks = [figures[key][0] for key in CHECKS]
-        met = min(slacks) >= 0 and drc == 0 and figures["unrouted"] == 0
+        failing = sum(figures[key][1] for key in CHECKS)
+        met = min(slacks) >= 0 and failing == 0 and drc == 0 and figures["unrouted"] == 0
         if not met:
             status = 2
         print(f"{unit:<18} {' '.join(params) or '-':<24} {figures['cells']:>7.0f} "

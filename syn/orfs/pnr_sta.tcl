@@ -41,7 +41,7 @@ foreach net [$block getNets] {
   }
   if {[$net getWire] eq "NULL"} {
     incr unrouted
-    puts "unrouted net [$net getName]"
+    puts "  no wire on [$net getName]"
   }
 }
 puts [format "unrouted %d" $unrouted]

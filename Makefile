@@ -94,12 +94,14 @@ synth:
 # another, each in $(BUILD)/pnr/<unit>. A unit past 40,000 cells goes at the reduced
 # preset or as its submodules.
 PNR_UNITS = cmg_csr cmg_recovery_log cmg_noc_ni cmg_noc_ni_slice cmg_noc_input cmg_noc_output \
-            cmg_axi_sub cmg_gate_ctl cmg_agent_core cmg_slice_local cmg_slice_merge \
+            cmg_axi_sub cmg_gate_ctl cmg_recovery cmg_agent_next cmg_agent_msg cmg_agent_window \
+            cmg_slice_local cmg_slice_merge \
             cmg_slice_errors cmg_amo_unit cmg_qlock_home cmg_barrier cmg_waiter cmg_range_home
 PNR_UNIT ?= $(PNR_UNITS)
 
 PNR_MODULE_cmg_noc_ni_slice = cmg_noc_ni
 PNR_PARAMS_cmg_noc_ni_slice = HasSlice=1
+PNR_UTILIZATION_cmg_noc_ni = 12
 PNR_PARAMS_cmg_barrier = Cfg=cmg_pkg::CmgCfgReduced
 PNR_PARAMS_cmg_waiter = Cfg=cmg_pkg::CmgCfgReduced
 PNR_PARAMS_cmg_range_home = Cfg=cmg_pkg::CmgCfgReduced
@@ -107,7 +109,8 @@ PNR_PARAMS_cmg_range_home = Cfg=cmg_pkg::CmgCfgReduced
 .PHONY: pnr
 pnr:
 	@status=0; \
-	$(foreach unit,$(PNR_UNIT),nice bash syn/orfs/run_pnr.sh $(BUILD)/pnr/$(unit) \
+	$(foreach unit,$(PNR_UNIT),PNR_UTILIZATION=$(PNR_UTILIZATION_$(unit)) \
+	  nice bash syn/orfs/run_pnr.sh $(BUILD)/pnr/$(unit) \
 	  $(or $(PNR_MODULE_$(unit)),$(unit)) $(PNR_PARAMS_$(unit)) || status=1;) \
 	python3 syn/orfs/pnr_report.py $(addprefix $(BUILD)/pnr/,$(PNR_UNIT)) || status=1; \
 	exit $$status

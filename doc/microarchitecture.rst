@@ -1086,45 +1086,136 @@ written.
 Synthesis and layout
 ====================
 
-``make synth`` synthesizes one build (``SYNTH_TOP``, cmg_large unless set)
-with the stock OpenROAD flow for ASAP7: Yosys ``read_slang``, ``SYNTH_ARGS
-= -noabc`` and the hierarchy kept. slang gives identical instances one body,
-so every distinct module and parameter set is synthesized once, however
-many times it is placed. OpenSTA then times the netlist at the slow corner
-against the 2,350 ps clock of the one config and SDC in ``syn/orfs``, with
-an ideal clock and before placement. Every input and output port has a
-maximum delay of 40% of the period. A netlist of up to 4 million cells is
-timed whole, and a larger one module by module with the same port delays.
-``syn/synth_summary.py`` prints the cells of every module and of the whole
-and the worst setup slack, and fails on a missing report section or a line
-it cannot parse. ``syn/run_synth.sh <unit>`` runs the same config on one
-unit, with small modules flattened into their parents, up to the floorplan.
+Both flows run the stock OpenROAD flow for ASAP7 from the one config and SDC
+in ``syn/orfs``, with Yosys ``read_slang`` and ``SYNTH_ARGS = -noabc``. The
+clock is 2,350 ps, and every input and output port carries separate minimum
+and maximum delays:
 
-The home units dominate the size. Measured by ``syn/run_synth.sh`` with the
-small-build parameters:
+=================  ========  =====================================================
+constraint         value     reason
+=================  ========  =====================================================
+maximum input      940 ps    the unit on the far side takes 40% of the period
+maximum output     940 ps    as above, which leaves 20% for a path through the unit
+minimum input      20 ps     below the fastest clock-to-Q of the fast-corner flops
+minimum output     -35 ps    minus the largest hold time of the fast-corner flops
+=================  ========  =====================================================
 
-================  =========  =======
-unit              instances  cells
-================  =========  =======
-cmg_range_home    per slice  256,681
-cmg_waiter        per slice  125,187
-cmg_barrier       per slice  68,094
-cmg_tile_agent    per tile   51,684
-cmg_noc_router    per node   41,318
-cmg_amo_unit      per slice  14,965
-cmg_csr           one        10,012
-cmg_recovery_log  one        9,699
-================  =========  =======
+Each delay counts from the clock at a flop of the unit (``-reference_pin``),
+because the flop on the far side sits on the same balanced clock tree. Timed
+from the clock root, every input path would need hold buffers worth the
+whole insertion delay at the slow corner, about 180 ps, and the flow stops at
+its buffer limit. A path that crosses units is timed against these budgets
+on each side, never whole.
 
-Each tile node and each slice is therefore far past 40,000 cells, and an
-ASAP7 layout of 60,000 cells needs about 18 GB of the 24 GB of a build
-machine. ``make pnr`` will lay out the small build unit by unit, every
-distinct unit once, from the one config and SDC. cmg_csr, cmg_recovery_log,
-cmg_amo_unit, cmg_noc_router and cmg_tile_agent go at full size. The range
-home, the waiter and the barrier unit go at reduced size, which needs their
-sizes made parameters first. Each size will be set by a synthesis of the
-parameterized unit so that it stays below 40,000 cells. Scaled from the
-counts above, that is about a seventh of the range entries, a quarter of
-the waiter entries and half of the barriers. The large build is synthesized
-and timed only.
+Whole builds
+------------
 
+``make synth`` synthesizes one build (``SYNTH_TOP``, cmg_large unless set).
+The units cmg_range_home, cmg_waiter, cmg_barrier, cmg_tile_agent,
+cmg_noc_router, cmg_amo_unit, cmg_qlock_home, cmg_csr and cmg_recovery_log
+are synthesized as jobs of their own with the build's preset, ``SYNTH_JOBS``
+at a time (2 unless set). The job of the top holds them as black boxes, so
+it contains the glue, the network interfaces and the slice dispatch. slang
+gives identical instances one body and every module is kept, so each
+distinct module and parameter set is mapped once. Mapping uses the flow's
+ABC area script (``ABC_AREA = 1``), a single pass, because the speed script
+had not finished cmg_waiter after 68 minutes. OpenSTA times every job at the
+slow corner with an ideal clock and before placement, with the units of the
+top's job left as black boxes. A path between the glue and a unit is
+therefore timed on the unit's side only. ``syn/synth_summary.py`` prints the
+cells of every module and of the whole and the worst setup slack, and fails
+on a missing report section or a line it cannot parse.
+``syn/run_synth.sh <unit>`` runs the same config on one unit, with small
+modules flattened into their parents, up to the floorplan.
+
+``make synth SYNTH_TOP=cmg_small`` gives these figures (two jobs at a time,
+45 minutes on a shared 8-core machine, most of it in cmg_waiter and
+cmg_range_home):
+
+================  =========  ==========  ==================
+job               instances  cells each  worst setup slack
+================  =========  ==========  ==================
+cmg_range_home    2          284,855     +370.1 ps
+cmg_waiter        2          142,510     +990.1 ps
+cmg_barrier       2          59,587      +935.9 ps
+cmg_tile_agent    16         47,805      +208.6 ps
+cmg_noc_router    16         40,645      +995.2 ps
+cmg_amo_unit      2          15,593      +442.9 ps
+cmg_qlock_home    2          11,146      +954.3 ps
+cmg_csr           1          10,338      +210.2 ps
+cmg_recovery_log  1          10,451      +964.2 ps
+cmg_small glue    1          58,546      +1,252.0 ps
+================  =========  ==========  ==================
+
+The whole small build is 2,521,917 cells, with a worst setup slack of
++208.6 ps on a 52-level path in cmg_tile_agent from the read pointer of the
+AXI W slot to the NEXT registers. The glue row counts the network
+interfaces, the slice dispatch, the response merge, the error funnel and the
+reset synchronizers.
+
+``make synth SYNTH_TOP=cmg_large`` does not finish. At the large preset
+cmg_recovery_log keeps a 6,784-bit array in flops, and the flow refuses any
+memory past 4,096 bits that is not behind ``cmg_ram_1r1w``.
+
+Unit layouts
+------------
+
+``make pnr`` lays out the distinct units of the small build one after
+another, each in ``build/pnr/<unit>`` (``PNR_UNIT`` picks some), to the
+finished, routed and filled design. ``syn/orfs/pnr_sta.tcl`` then reads the
+routed design with its extracted parasitics and times it at both corners
+(WC and BC), and ``syn/orfs/pnr_report.py`` prints the cells, area, worst
+setup and hold slack at each corner, router DRC violations and unrouted nets
+of every unit. It fails on a missing report or line, and on a negative
+slack, a DRC violation or an unrouted net. Both corners read the same
+fakeregfile liberty, which has one corner only.
+
+An ASAP7 layout of 60,000 cells needs about 18 GB of the 24 GB of a build
+machine, so a unit past 40,000 cells goes as its submodules or at the
+reduced preset (``CmgCfgReduced``). The cells are those of ``make synth
+SYNTH_TOP=cmg_small`` at full size:
+
+================  ===========================================  ===========
+unit              laid out as                                  cells
+================  ===========================================  ===========
+cmg_csr           whole                                        10,338
+cmg_recovery_log  whole                                        10,451
+cmg_noc_ni        whole, without and with a slice              961, 5,068
+cmg_noc_router    cmg_noc_input and cmg_noc_output             40,645
+cmg_tile_agent    cmg_axi_sub, cmg_gate_ctl, cmg_recovery,     47,805
+                  cmg_agent_next, cmg_agent_msg and
+                  cmg_agent_window
+cmg_slice         cmg_slice_local, cmg_slice_merge and         17,232
+                  cmg_slice_errors, without the home units
+cmg_amo_unit      whole                                        15,593
+cmg_qlock_home    whole                                        11,146
+cmg_barrier       reduced preset                               59,587
+cmg_waiter        reduced preset                               142,510
+cmg_range_home    reduced preset                               284,855
+================  ===========================================  ===========
+
+The request queues and dispatch of cmg_slice itself (about 10,700 cells)
+and the reset synchronizers of cmg_top are not laid out on their own. The
+large build is synthesized and timed only.
+
+``make pnr PNR_UNIT=cmg_noc_ni`` gives:
+
+==========  =====  =========  ========  ========  =========  =======  ===  ========
+unit        cells  area       setup WC  hold WC   setup BC   hold BC  DRC  unrouted
+==========  =====  =========  ========  ========  =========  =======  ===  ========
+cmg_noc_ni  1,418  115.4 um2  +67.6 ps  +25.0 ps  +275.0 ps  +5.5 ps  0    0
+==========  =====  =========  ========  ========  =========  =======  ===  ========
+
+The cells include the 194 hold buffers of clock tree synthesis and leave out
+fill, decap and tap cells. cmg_noc_ni has 1,109 ports on 86 um2 of cells, so
+it is placed at 12% utilization (``PNR_UTILIZATION_cmg_noc_ni`` in the
+Makefile) to give the pins enough perimeter. At the default 40% the pin
+placer stops.
+
+The first layout of cmg_csr, with the port delays counted from the clock
+root, stopped in clock tree synthesis at the flow's buffer limit after 2,172
+hold buffers, with a worst hold slack of -177.8 ps left on inputs registered
+directly (``event_q``). With the delays counted from a flop it needed 196
+hold buffers and had no setup or hold violation after global routing, but
+its detailed routing was killed when the shared machine ran out of memory.
+The other units have not been laid out yet.

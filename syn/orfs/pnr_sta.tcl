@@ -46,7 +46,8 @@ foreach net [$block getNets] {
 }
 puts [format "unrouted %d" $unrouted]
 
-# worst slack and failing endpoints per corner
+# worst slack and failing endpoints per corner. A search frees the paths of
+# the one before, so each path is read before the next search.
 foreach corner {WC BC} {
   foreach {check delay} {setup max hold min} {
     set worst [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1 \
@@ -54,12 +55,13 @@ foreach corner {WC BC} {
     if {[llength $worst] == 0} {
       error "no $check path at $corner"
     }
-    set failing [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 100000 \
-      -endpoint_path_count 1 -slack_max 0.0]
     set path [lindex $worst 0]
-    puts [format "%s %s %.1f failing %d %s -> %s" $check $corner [get_property $path slack] \
-      [llength $failing] [get_full_name [get_property $path startpoint]] \
+    set line [format "%s %s %.1f" $check $corner [get_property $path slack]]
+    set ends [format "%s -> %s" [get_full_name [get_property $path startpoint]] \
       [get_full_name [get_property $path endpoint]]]
+    set failing [llength [find_timing_paths -path_delay $delay -scenes $corner \
+      -group_path_count 100000 -endpoint_path_count 1 -slack_max 0.0]]
+    puts "$line failing $failing $ends"
   }
 }
 

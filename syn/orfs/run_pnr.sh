@@ -25,6 +25,11 @@ flow=(make -f "$FLOW_HOME/Makefile" --no-print-directory
   VERILOG_TOP_PARAMS="${params[*]}"
   NUM_CORES="${NUM_CORES:-3}")
 
+# a unit with many ports for its cells needs a lower utilization to fit its pins
+if [ -n "${PNR_UTILIZATION:-}" ]; then
+  flow+=(CORE_UTILIZATION="$PNR_UTILIZATION")
+fi
+
 cd "$work"
 echo "$unit $*" > unit.txt
 "${flow[@]}" finish > flow.log 2>&1 || {

@@ -1,4 +1,6 @@
 rtl/cmg_pkg.sv
 rtl/cmg_fifo.sv
+rtl/cmg_ram_1r1w.sv
+dv/macros/fakeregfile_128x64.sv
 rtl/cmg_barrier.sv
 dv/barrier/tb_barrier.sv

@@ -1,11 +1,13 @@
 module tb_barrier #(
-    parameter bit Large = 1'b0
+    parameter bit Large   = 1'b0,
+    parameter bit Reduced = 1'b0
 );
 
   import cmg_pkg::*;
 
-  localparam cmg_cfg_t Cfg = Large ? CmgCfgLarge : CmgCfgSmall;
+  localparam cmg_cfg_t Cfg = Large ? CmgCfgLarge : Reduced ? CmgCfgReduced : CmgCfgSmall;
   localparam int unsigned NumTiles = Cfg.num_tiles;
+  localparam int unsigned Barriers = Cfg.barriers;
   localparam int unsigned SliceId = 1;
   localparam cmg_node_t SliceNode = Cfg.slice_node[SliceId];
   localparam int unsigned FirstBarrier = SliceId * BarriersPerSlice;
@@ -89,13 +91,13 @@ module tb_barrier #(
     longint          taken;
   } expect_t;
 
-  int                 model_members  [BarriersPerSlice];
-  bit                 model_sense    [BarriersPerSlice];
-  int                 model_tiles    [BarriersPerSlice] [$];
-  logic    [TagW-1:0] model_tags     [BarriersPerSlice] [$];
-  expect_t            expected       [        NumTiles] [$];
+  int                 model_members      [Barriers];
+  bit                 model_sense        [Barriers];
+  int                 model_tiles        [Barriers] [$];
+  logic    [TagW-1:0] model_tags         [Barriers] [$];
+  expect_t            expected           [NumTiles] [$];
   int                 outstanding;
-  longint             purge_seq      [               $];
+  longint             purge_seq          [       $];
   longint             accept_seq;
   longint             model_episodes;
   longint             seen_episodes;
@@ -135,7 +137,7 @@ module tb_barrier #(
   endfunction
 
   function automatic void model_clear();
-    for (int index = 0; index < BarriersPerSlice; index++) begin
+    for (int index = 0; index < Barriers; index++) begin
       model_tiles[index].delete();
       model_tags[index].delete();
       model_sense[index] = 1'b0;
@@ -150,7 +152,8 @@ module tb_barrier #(
   function automatic void model_arrive(int tile, logic [TagW-1:0] tag, int barrier, int members);
     int index;
     bit misuse;
-    index  = barrier % BarriersPerSlice;
+    // the id keeps its stride, and a build with fewer barriers ignores the bits above
+    index  = barrier % Barriers;
     misuse = members == 0 || members > NumTiles || barrier / BarriersPerSlice != SliceId;
     if (!misuse && model_tiles[index].size() > 0) begin
       misuse = members != model_members[index];
@@ -180,7 +183,7 @@ module tb_barrier #(
   endfunction
 
   function automatic void model_purge(int tile);
-    for (int index = 0; index < BarriersPerSlice; index++) begin
+    for (int index = 0; index < Barriers; index++) begin
       for (int i = model_tiles[index].size() - 1; i >= 0; i--) begin
         if (model_tiles[index][i] == tile) begin
           model_tiles[index].delete(i);
@@ -403,9 +406,14 @@ module tb_barrier #(
 
   task automatic random_step(int purge_percent, int misuse_percent);
     int b;
+    int alias_offset;
     int tile;
     b = $urandom_range(7);
     tile = $urandom_range(NumTiles - 1);
+    alias_offset = 0;
+    if (Barriers < BarriersPerSlice) begin
+      alias_offset = Barriers * $urandom_range(BarriersPerSlice / Barriers - 1);
+    end
     if ($urandom_range(99) < purge_percent) begin
       purge(tile);
       foreach (stimulus_arrived[i]) begin
@@ -423,14 +431,14 @@ module tb_barrier #(
           end
         end
       end
-      arrive(tile, random_tag(), FirstBarrier + b, members);
+      arrive(tile, random_tag(), FirstBarrier + b + alias_offset, members);
     end else begin
       if ($urandom_range(99) < 90) begin
         while (stimulus_arrived[b][tile]) begin
           tile = (tile + 1) % NumTiles;
         end
       end
-      arrive(tile, random_tag(), FirstBarrier + b, stimulus_members[b]);
+      arrive(tile, random_tag(), FirstBarrier + b + alias_offset, stimulus_members[b]);
       stimulus_arrived[b][tile] = 1'b1;
       if ($countones(stimulus_arrived[b]) >= stimulus_members[b]) begin
         stimulus_arrived[b] = '0;
@@ -569,6 +577,36 @@ module tb_barrier #(
     drain();
   endtask
 
+  // Episodes of one barrier pile up behind a stalled output, so that an arrival meets the tag row
+  // of the episode two before it while that row still owes releases.
+  task automatic test_tag_rows();
+    int     tile;
+    longint holds;
+    holds = 0;
+    for (int round = 0; round < 8; round++) begin
+      ready_percent = 0;
+      for (int episode = 0; episode < 4; episode++) begin
+        for (int member = 0; member < 3; member++) begin
+          tile = (episode * 3 + member + round * 5) % NumTiles;
+          arrive(tile, random_tag(), FirstBarrier + 7, 3);
+        end
+      end
+      arrive(round % NumTiles, random_tag(), FirstBarrier + 8, 1);
+      repeat (40) begin
+        @(posedge clk);
+        holds += req_valid && !req_ready && u_dut.hold;
+      end
+      ready_percent = round % 2 == 0 ? 100 : 40;
+      repeat (30) @(posedge clk);
+    end
+    ready_percent = 100;
+    drain();
+    $display("- %0d cycles with an arrival held for its tag row", holds);
+    if (holds == 0) begin
+      fail("no arrival waited for the tag row of an earlier episode");
+    end
+  endtask
+
   // random traffic with rst_ni asserted at random points, and a request right after each reset
   task automatic test_reset();
     gap_percent   = 10;
@@ -633,6 +671,7 @@ module tb_barrier #(
       "barrier_purge": test_purge();
       "barrier_random": test_random();
       "barrier_reset": test_reset();
+      "barrier_tag_rows": test_tag_rows();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

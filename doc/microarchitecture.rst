@@ -936,10 +936,12 @@ a change that only removes gates from the pending clear.
 Barrier unit
 ============
 
-``cmg_barrier`` holds the 64 barriers of its slice. Barrier b of slice s has
-the global id 64s + b, and the unit indexes its state with id bits [5:0].
-Each barrier keeps the registers below. Every register except the tags is
-cleared by rst_ni.
+``cmg_barrier`` holds ``Cfg.barriers`` barriers per slice (64 in both shipped
+builds, 16 in the reduced preset). Barrier b of slice s keeps the global id
+64s + b at every size, and the unit indexes its state with the low
+log2(``Cfg.barriers``) bits of the id. At a preset with fewer barriers the
+id bits above them are ignored, so ids that differ only there name one
+barrier. Each barrier keeps the registers below, all cleared by rst_ni.
 
 =========  ===================  ================================================
 register   width per barrier    contents
@@ -948,8 +950,22 @@ arrived    tile count           bitmap of the tiles arrived in this episode
 count      7                    number of bits set in the bitmap
 members    7                    member count m, valid while count is not zero
 sense      1                    flips at every release
-tags       tile count x 8       tag of each counted arrival
+row busy   2                    a queued episode still reads this tag row
 =========  ===================  ================================================
+
+The tag of every counted arrival except the last of its episode is written
+to a tag RAM (``cmg_ram_1r1w``). A row holds one barrier and one sense value,
+with a tag of 8 bits per tile, and an arrival writes its own tag through the
+byte mask. The RAM therefore has 2 x ``Cfg.barriers`` rows of tile count x 8
+bits.
+
+============  ==========  =========  ================================
+build         rows        row bits   placed as
+============  ==========  =========  ================================
+small         128         128        2 fakeregfile_128x64 macros
+large         128         512        8 fakeregfile_128x64 macros
+reduced       32          128        flops (4,096 bits)
+============  ==========  =========  ================================
 
 The unit has the common unit ports and no others. It takes BARRIER and
 PURGE, answers with BARRIER_RSP and raises only the ``barrier`` field of
@@ -966,13 +982,23 @@ bit is already set. The tile agent refuses m = 0, m above the tile count
 and barriers beyond the build, and the unit answers those with MISUSE too
 if they reach it. Any other arrival is counted. An arrival that brings the
 count to m completes the episode. The bitmap with the arriving tile, the
-tags and the sense are placed in the episode queue, the barrier is cleared
-and its sense flips, and ``event_o.barrier`` is asserted for one cycle.
+sense, and the tile and tag of the last arrival are placed in the episode
+queue, the barrier is cleared and its sense flips, and ``event_o.barrier``
+is asserted for one cycle.
 
 Because the barrier is cleared in the cycle of its last arrival, an arrival
 for the next episode always finds an empty bitmap and fixes m again, even
 while the release engine is still answering the episode before. The tiles
-of a released episode are kept only in the queue.
+of a released episode are kept only in the queue, and their tags stay in
+the tag row of the old sense, which the next episode does not write.
+
+An episode that has tags in the RAM marks its row busy when it is queued,
+and the row is freed when its entry is popped. An arrival whose row is busy
+(the episode two before on the same barrier still owes releases) is held in
+the decide stage, and ``req_ready_o`` is low meanwhile. The hold ends when
+the release engine pops that entry, which needs only ``rsp_ready_i``.
+Requests behind the held arrival, PURGE included, wait for it, so requests
+are still decided in the order they were taken.
 
 Episode queue and release engine
 --------------------------------
@@ -986,9 +1012,14 @@ the decide stage reach 4. The pop is left out of this sum to keep
 The release engine answers the head entry one tile per cycle, lowest tile
 first, with BARRIER_RSP carrying the entry's status, the arrival's tag and
 the sense bit in data bit 0. The answer is held in an output register until
-the merge takes it. The entry is popped with its last answer. An episode of
-n tiles therefore leaves in n cycles, and later arrivals go on being decided
-meanwhile.
+the merge takes it. The last arrival's tag comes from the entry, and every
+other tag is read from the tag RAM in the cycle the answer is loaded. The
+RAM's read data then stands in for the tag bits of the output register. It
+holds until the next read, and no read is issued while an answer waits, so
+``rsp_o`` stays stable until taken. The path from the RAM output through the
+tile select to ``rsp_o`` is a register-to-output path of the unit. The
+entry is popped with its last answer. An episode of n tiles therefore leaves
+in n cycles, and later arrivals go on being decided meanwhile.
 
 With ``rsp_ready_i`` held high the unit reaches the figures below.
 
@@ -1005,10 +1036,12 @@ Tile reset
 
 A PURGE clears the tile's bit in every barrier and lowers each count in one
 cycle. A barrier that still holds arrivals keeps its m, and one left empty
-takes m from its next arrival. Answers already queued for the tile are still
-sent, and the tile drops them. The PURGE marker reaches the head of the
-queue behind every earlier answer, waits for the output register to empty,
-and ``purge_done_o`` follows one cycle later.
+takes m from its next arrival. A tag left in the RAM by a withdrawn arrival
+is never read, because the tile's bit is no longer in the bitmap. Answers
+already queued for the tile are still sent, and the tile drops them. The
+PURGE marker reaches the head of the queue behind every earlier answer,
+waits for the output register to empty, and ``purge_done_o`` follows one
+cycle later.
 
 Assertions
 ----------
@@ -1022,8 +1055,17 @@ release not owed                           every OK answer sent is owed to its t
 episode left unanswered                    no release is owed once the queue is empty
 count and bitmap                           the count equals the bits set in the bitmap
 queue overflow                             no entry is pushed into a full queue
-answer held                                an offered answer stays unchanged until taken
+answer held                                an offered answer, RAM tag included, stays
+                                           unchanged until taken
 answer outside the episode                 the engine answers only tiles of the head entry
+tag overwritten                            no tag is written to a busy row or over a tag
+                                           whose release is still queued
+one episode per row                        no episode is queued on a busy row
+tag read not owed                          every RAM read is of a queued, unsent tag of the
+                                           head entry's row
+stored tags unread                         an entry is popped only after all its RAM tags
+                                           were read
+read while waiting                         no RAM read while an answer waits
 =========================================  ===================================================
 
 Clock gating

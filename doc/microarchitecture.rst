@@ -971,6 +971,19 @@ The unit has the common unit ports and no others. It takes BARRIER and
 PURGE, answers with BARRIER_RSP and raises only the ``barrier`` field of
 ``event_o``.
 
+Measured by ``syn/run_synth.sh cmg_barrier``, the large preset being taken
+with ``VERILOG_TOP_PARAMS="Cfg cmg_pkg::CmgCfgLarge"`` in the environment:
+
+======  =======  ======  ==================
+build   cells    macros  worst setup slack
+======  =======  ======  ==================
+small   20,416   2       +648.4 ps
+large   44,752   8       +537.4 ps
+======  =======  ======  ==================
+
+The worst path of both is from the decide stage register through the
+tag-row hold to ``req_ready_o``.
+
 Arrivals
 --------
 

@@ -17,6 +17,14 @@ SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
             --x-assign unique --x-initial unique -O2 --build-jobs 2 --unroll-count 8 \
             -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
+# line coverage and cover points in every test build, off for the mutant copies;
+# dv/coverage/coverage.vlt turns line coverage off for the testbenches
+COVERAGE ?= 1
+ifeq ($(COVERAGE),1)
+SIM_FLAGS += --coverage-line --coverage-user dv/coverage/coverage.vlt
+COVER_FILES = -f dv/coverage/cover.f
+endif
+
 BUILD_LISTS = $(sort $(wildcard dv/*/builds.lst))
 TEST_LISTS = $(sort $(wildcard dv/*/tests.lst))
 # the longest builds first, so that make -j starts them early
@@ -26,7 +34,7 @@ BUILD_NAMES = $(LONG_BUILDS) $(filter-out $(LONG_BUILDS),$(shell cat $(BUILD_LIS
 # shipped builds, checked by lint and elab
 TOPS = cmg_small cmg_large
 
-.PHONY: all build test lint elab model mutants formal clean $(addprefix build-,$(BUILD_NAMES)) \
+.PHONY: all build test coverage lint elab model mutants formal clean $(addprefix build-,$(BUILD_NAMES)) \
         $(addprefix lint-,$(TOPS)) $(addprefix elab-,$(TOPS))
 
 all: lint elab test
@@ -37,14 +45,19 @@ $(addprefix build-,$(BUILD_NAMES)): build-%:
 	test -n "$$line" || { echo "no build named $*"; exit 1; }; \
 	set -- $$line; name=$$1; top=$$2; flist=$$3; shift 3; \
 	mkdir -p $(BUILD)/$$name; \
-	$(VERILATOR) $(SIM_FLAGS) -f $$flist --top-module $$top -Mdir $(BUILD)/$$name "$$@" \
+	$(VERILATOR) $(SIM_FLAGS) -f $$flist $(COVER_FILES) --top-module $$top -Mdir $(BUILD)/$$name "$$@" \
 	  > $(BUILD)/$$name/build.log 2>&1 || { tail -40 $(BUILD)/$$name/build.log; exit 1; }; \
 	echo "built $$name"
 
 build: $(addprefix build-,$(BUILD_NAMES))
 
 test: build
-	bash dv/run_suite.sh $(BUILD) $(TEST_LISTS)
+	COVERAGE=$(COVERAGE) bash dv/run_suite.sh $(BUILD) $(TEST_LISTS)
+
+# merges the coverage files that make test left and reports the RTL's line, branch and
+# cover-property figures; it runs no test
+coverage:
+	python3 dv/coverage/report.py $(BUILD) $(TEST_LISTS)
 
 # verilator -Wall with the waivers in rtl/lint.vlt, then slang, on every build
 lint: $(addprefix lint-,$(TOPS))
@@ -81,7 +94,7 @@ formal:
 
 # planted one-line faults of the enabled units, each on a copy of the RTL
 mutants:
-	bash dv/mutants/run.sh
+	COVERAGE=0 bash dv/mutants/run.sh
 
 # outside CI: stock synthesis of a whole build, each module once, timed by OpenSTA at the slow corner
 SYNTH_TOP ?= cmg_large

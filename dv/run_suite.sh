@@ -4,7 +4,7 @@ set -u
 build=$1
 shift
 logs=$build/logs
-mkdir -p "$logs"
+mkdir -p "$logs" "$build/coverage"
 known=dv/known_issues.lst
 jobs=${JOBS:-$(nproc)}
 
@@ -19,7 +19,12 @@ run_one() {
     echo "FAIL $name"
     return
   fi
-  timeout 1800 "$exe" "$@" > "$log" 2>&1
+  local coverage=()
+  if [ "${COVERAGE:-0}" = 1 ]; then
+    rm -f "$build/coverage/$name.dat"
+    coverage=("+verilator+coverage+file+$build/coverage/$name.dat")
+  fi
+  timeout 1800 "$exe" "$@" "${coverage[@]}" > "$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && [ "$(grep -v '^- ' "$log" | grep -c '^TEST PASSED')" -ge 1 ] \
     && ! grep -q 'TEST FAILED' "$log"; then
@@ -29,7 +34,7 @@ run_one() {
   fi
 }
 export -f run_one
-export build logs
+export build logs COVERAGE
 
 lines=$(cat "$@" | sed -e 's/#.*//' | awk 'NF')
 results=$(printf '%s\n' "$lines" | xargs -P "$jobs" -I{} bash -c 'run_one {}')

@@ -1,0 +1,164 @@
+// the cover modules, bound into the units; a bind whose unit is not in a build is ignored
+
+// cmg_pkg fixes eight NEXT registers
+bind cmg_agent_next cmg_cover_next u_cov_next (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .state_q({
+      regs_q[7].state,
+      regs_q[6].state,
+      regs_q[5].state,
+      regs_q[4].state,
+      regs_q[3].state,
+      regs_q[2].state,
+      regs_q[1].state,
+      regs_q[0].state
+    }),
+    .state_d({
+      regs_d[7].state,
+      regs_d[6].state,
+      regs_d[5].state,
+      regs_d[4].state,
+      regs_d[3].state,
+      regs_d[2].state,
+      regs_d[1].state,
+      regs_d[0].state
+    }),
+    .fwd_valid_i(fwd_valid_i),
+    .fwd_state(regs_q[fwd_index].state),
+    .rsp_valid_i(rsp_valid_i),
+    .rsp_state(regs_q[rsp_index].state),
+    .rsp_grant(rsp_i.hdr.mtype == MsgGrant),
+    .rsp_nack(rsp_i.hdr.mtype == MsgNack),
+    .rel_clears_poison(rel_fire_i && rel_clear_i && regs_q[rel_index_i].poison)
+);
+
+bind cmg_qlock_home cmg_cover_qlock_home u_cov_qlock_home (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .decide(s2_valid_q),
+    .bypass_first(s2_from_w1_q),
+    .bypass_second(s2_from_w2_q),
+    .acq_hit_free_tail(s2_q.op == OpAcq && |hit && !current[hit_way].tail_valid),
+    .acq_hit_tail(s2_q.op == OpAcq && |hit && current[hit_way].tail_valid),
+    .acq_alloc_free(s2_q.op == OpAcq && !(|hit) && |free),
+    .acq_alloc_evict(s2_q.op == OpAcq && !(|hit) && !(|free) && |evictable),
+    .acq_nack(s2_q.op == OpAcq && !(|hit) && !(|free) && !(|evictable)),
+    .rel_from_tail(s2_q.op == OpRel && |hit && tail_is_src),
+    .rel_dropped(s2_q.op == OpRel && !(|hit && tail_is_src)),
+    .rel_poison(s2_q.poison),
+    .poisoned_grant   (s2_q.op == OpAcq && |hit && !current[hit_way].tail_valid &&
+                       current[hit_way].poisoned)
+);
+
+bind cmg_agent_window cmg_cover_window u_cov_window (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .launch             (wr_fire && wr_launch && wr_any_strobe),
+    .launch_offset      (wr_offset),
+    .launch_state       (current.state),
+    .status_read        (rd_fire && !rd_page && (rd_offset == WinStatus || rd_offset == WinWait)),
+    .status_code        (wins_q[rd_window].code),
+    .slverr_page_write  (wr_fire && wr_page && wr_err),
+    .slverr_launch      (wr_fire && wr_launch && wr_err),
+    .slverr_offset_write(wr_fire && !wr_page && !wr_launch && wr_err),
+    .slverr_page_read   (rd_fire && rd_page && rd_data.err),
+    .slverr_offset_read (rd_fire && !rd_page && rd_data.err)
+);
+
+bind cmg_axi_sub cmg_cover_axi u_cov_axi (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .axi_req_i(axi_req_i),
+    .axi_rsp_o(axi_rsp_o)
+);
+
+bind cmg_gate_ctl cmg_cover_gate u_cov_gate (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .requesting (wait_req_q),
+    .completion (completion),
+    .irq_i      (irq_i),
+    .bus_valid_i(bus_valid_i),
+    .clear_i    (clear_i),
+    .wait_ack_i (wait_ack_i),
+    .read_owed_q(read_owed_q),
+    .r_done_i   (r_done_i)
+);
+
+bind cmg_recovery cmg_cover_recovery u_cov_recovery (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .state_q      (state_q),
+    .clear_i      (clear_i),
+    .clear_q      (clear_q),
+    .lock_held    (|lock_held_i),
+    .range_held   (|range_held_i),
+    .next_busy_i  (next_busy_i),
+    .wake_busy_i  (wake_busy_i),
+    .purge_stalled(purge_valid_o && !purge_taken_i),
+    .outstanding  (outstanding_q != '0)
+);
+
+bind cmg_noc_output cmg_cover_noc_output #(
+    .CreditW(CreditW)
+) u_cov_noc_output (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .req_i     (req_i),
+    .credit_req(credit_q[0]),
+    .credit_fwd(credit_q[1]),
+    .credit_rsp(credit_q[2])
+);
+
+bind cmg_recovery_log cmg_cover_log u_cov_log (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .full      (full),
+    .drop      (drop),
+    .slice_drop(drop_count != StatusW'(drop))
+);
+
+bind cmg_csr cmg_cover_csr #(
+    .Slices(NumSlices),
+    .Counts(NumCounts)
+) u_cov_csr (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .count_q(count_q),
+    .wait_sum_full(gen_slice[0].full_q),
+    .wait_max_full(wait_max_q[0] == '1)
+);
+
+bind cmg_range_home cmg_cover_range u_cov_range (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .nested         (dec_valid_q && dec_op_q.op == OpGroup && own_inside),
+    .block_set      (refuse_room && !dec_block),
+    .block_cleared  (pass_clear && dec_block),
+    .full_on_arrival(refuse_full && !dec_op_q.in_pass),
+    .full_in_pass   (refuse_full && dec_op_q.in_pass),
+    .grant_in_pass  (grant && dec_op_q.in_pass)
+);
+
+bind cmg_amo_unit cmg_cover_amo u_cov_amo (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .amo             (s2_valid_q && s2_q.kind == KindAmo),
+    .op              (s2_q.op),
+    .size64          (s2_q.size64),
+    .wake            (s2_q.wake),
+    .bypass_corrected(s1_valid_q && s1_select_q != '0 && s1_source.corrected)
+);
+
+bind cmg_waiter cmg_cover_waiter u_cov_waiter (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .full_push(full_push)
+);
+
+bind cmg_barrier cmg_cover_barrier u_cov_barrier (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .one_member(s1_valid_q && s1_q.op == OpArrive && s1_q.members == 1 && !bad_members)
+);

@@ -27,8 +27,10 @@ endif
 
 BUILD_LISTS = $(sort $(wildcard dv/*/builds.lst))
 TEST_LISTS = $(sort $(wildcard dv/*/tests.lst))
-# the longest builds first, so that make -j starts them early
-LONG_BUILDS = top_large noc_large top_small noc_small
+# the longest builds first, so that make -j starts them early, with large and small top-level
+# builds interleaved to keep the peak memory of make -j4 down
+LONG_BUILDS = top_large_mixed top_large_amo top_small_mixed top_large_range top_small_range \
+              top_large_qlock top_small_amo top_small_qlock noc_large noc_small
 BUILD_NAMES = $(LONG_BUILDS) $(filter-out $(LONG_BUILDS),$(shell cat $(BUILD_LISTS) /dev/null | sed -e 's/\#.*//' | awk 'NF {print $$1}'))
 
 # shipped builds, checked by lint and elab

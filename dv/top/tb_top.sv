@@ -483,7 +483,22 @@ module tb_top #(
     csr_read(CsrSliceBase + slice * CsrSliceStride + offset, value);
   endtask
 
-  // tests
+  // Every test file is read, and only the tests of the groups defined for the build are
+  // called. Verilator drops a task that is never called, so one group per build keeps the
+  // generated C++ small. With no group defined, every group is built.
+`ifndef TOP_QLOCK
+`ifndef TOP_RANGE
+`ifndef TOP_AMO
+`ifndef TOP_MIXED
+  `define TOP_QLOCK
+  `define TOP_RANGE
+  `define TOP_AMO
+  `define TOP_MIXED
+`endif
+`endif
+`endif
+`endif
+
   `include "tests/top_acquire_latency.svh"
   `include "tests/top_handoff_latency.svh"
   `include "tests/top_release_races_forward.svh"
@@ -503,6 +518,34 @@ module tb_top #(
   `include "tests/top_range.svh"
   `include "tests/top_amo.svh"
   `include "tests/top_mixed.svh"
+
+  task automatic group_test(string name);
+`ifdef TOP_RANGE
+    if (range_known(name)) begin
+      range_test(name);
+      return;
+    end
+`endif
+`ifdef TOP_AMO
+    if (amo_known(name)) begin
+      amo_test(name);
+      return;
+    end
+`endif
+`ifdef TOP_MIXED
+    if (mixed_known(name)) begin
+      mixed_test(name);
+      return;
+    end
+`endif
+`ifdef TOP_QLOCK
+    if (murphi_known(name)) begin
+      murphi_test(name);
+      return;
+    end
+`endif
+    abort("unknown test");
+  endtask
 
   // watchdog and error limit, kept out of the test process so that its wait fork only
   // waits for the test's own threads
@@ -534,11 +577,14 @@ module tb_top #(
     // edge when it powers up at zero, so they hold random values until the first edge
     #1 rst_n = 1'b0;
     repeat (10) @(posedge clk);
+`ifdef TOP_QLOCK
     murphi_pre_reset(test_name);
+`endif
     @(negedge clk);
     rst_n = 1'b1;
 
     case (test_name)
+`ifdef TOP_QLOCK
       "top_acquire_latency": test_acquire_latency();
       "top_handoff_latency": test_handoff_latency();
       "top_release_races_forward": test_release_races_forward();
@@ -555,13 +601,8 @@ module tb_top #(
       "top_gate_entry_race": test_gate_entry_race();
       "top_interrupt_while_gated": test_interrupt_while_gated();
       "top_axi_other_transfer_open": test_axi_other_transfer_open();
-      default: begin
-        if (range_known(test_name)) range_test(test_name);
-        else if (amo_known(test_name)) amo_test(test_name);
-        else if (mixed_known(test_name)) mixed_test(test_name);
-        else if (murphi_known(test_name)) murphi_test(test_name);
-        else abort("unknown test");
-      end
+`endif
+      default: group_test(test_name);
     endcase
     repeat (20) @(posedge clk);
     finish();

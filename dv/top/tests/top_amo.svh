@@ -158,6 +158,7 @@
   `include "tests/top_wait.svh"
   `include "tests/top_wait_tile_reset.svh"
 
+`ifdef TOP_AMO
   function automatic int unsigned amo_number(string name);
     case (name)
       "top_amo_random_few": return 1;
@@ -248,3 +249,4 @@
     wait (amo_finished);
     u_model.amo_report();
   endtask
+`endif

@@ -88,6 +88,7 @@
   `include "tests/top_mixed_resets.svh"
   `include "tests/top_counters.svh"
 
+`ifdef TOP_MIXED
   function automatic int unsigned mixed_number(string name);
     case (name)
       "top_lease_qlock": return 1;
@@ -169,3 +170,4 @@
     mixed_selected = mixed_number(name);
     wait (mixed_finished);
   endtask
+`endif

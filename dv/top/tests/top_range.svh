@@ -176,6 +176,7 @@
   `include "tests/top_range_random.svh"
   `include "tests/top_range_barrier.svh"
 
+`ifdef TOP_RANGE
   function automatic bit range_known(string name);
     case (name)
       "top_range_c_lock", "top_range_byte_in_word", "top_range_nesting",
@@ -214,3 +215,4 @@
       default: abort("unknown test");
     endcase
   endtask
+`endif

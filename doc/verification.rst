@@ -261,6 +261,75 @@ The following must each be reached at least once by make test:
   a wake pass, every AMO kind on both sizes with every wake mode, the ECC
   bypass, the waiter table full, and a barrier with one member.
 
+Coverage
+========
+
+Every Verilator build of make test carries line coverage and the cover
+points below (``--coverage-line --coverage-user``), and every test writes its
+own coverage file, ``<build>/coverage/<test>.dat``. ``COVERAGE=0`` builds
+without it, as make mutants does for its copies. ``dv/coverage/coverage.vlt``
+turns line coverage off under ``dv/``, so only the RTL is counted.
+
+make coverage merges the files with ``verilator_coverage --write`` and reads
+the result with ``dv/coverage/report.py``, which prints the line and branch
+figures of every file in ``rtl/`` and of the whole, and the hit count of every
+cover point. A line is covered when a coverage point whose span holds it was
+hit. A branch is an ``if``, ``else``, ``elsif`` or ``case`` arm, and an
+``if`` without ``else`` still has an ``else`` arm. Points of the same line
+are added over instances, sizes and benches. The targets are 90% of the lines
+and 90% of the branches of ``rtl/`` as a whole.
+
+The report fails on any of the following, unless the name given is listed in
+``dv/known_issues.lst`` with a reason:
+
+* a test of the lists without its coverage file (the test's name; a failing
+  test stops with ``$fatal`` and writes none),
+* a total below its target (``coverage_lines`` or ``coverage_branches``),
+* a cover point that was never hit (its name as printed).
+
+A line of the merged file that it cannot parse, a coverage type it does not
+know, or a missing tool always fails it. An exclusion is one line of
+``dv/coverage/exclusions.tsv``, naming a file, the exact text of the RTL line
+and the reason, and an exclusion whose text is no longer found fails the
+report. Reachable logic is never excluded.
+
+The cover points are cover properties and covergroups in bind modules under
+``dv/coverage/``, bound by ``cmg_cover_bind.sv``. A bind whose module is not
+part of a bench is ignored by Verilator, so every build reads the same list
+(slang reports such a bind as an error).
+
+==================================================  ======================  ==============================
+cover point of the plan                             bind module             names
+==================================================  ======================  ==============================
+NEXT register transitions, FWD before GRANT, NACK   cmg_cover_next          ``cov_next_*``
+and GRANT in ABANDONED, poison cleared on release
+home action table rows, same-set bypass from each   cmg_cover_qlock_home    ``cov_home_*``
+write, REL dropped, poisoned entry evicted and
+granted
+launch register by window state, status codes read  cmg_cover_window        ``cg_window_launch``,
+by a core, SLVERR causes                                                    ``cg_window_status``,
+                                                                            ``cov_window_slverr_*``
+burst type by narrow size, partial strobes,         cmg_cover_axi           ``cg_axi_write``,
+exclusive accesses                                                          ``cg_axi_read``, ``cov_axi_*``
+gate entry cancelled by completion, interrupt and   cmg_cover_gate          ``cov_gate_*``
+VALID, wake by tile reset, R beat after wake
+each recovery step with work in flight              cmg_cover_recovery      ``cov_recovery_*``
+credit counter at zero per class, five inputs on    cmg_cover_noc_output    ``cov_noc_*``
+one output
+error log full and dropping                         cmg_cover_log           ``cov_log_*``
+every counter saturated, WAIT_SUM and WAIT_MAX      cmg_cover_csr           ``cov_csr_*_saturated``
+included, in slice 0
+range nesting, capacity block set and cleared,      cmg_cover_range         ``cov_range_*``
+FULL on arrival and in a wake pass
+AMO kind by size by wake mode, ECC bypass           cmg_cover_amo           ``cg_amo_kind``,
+                                                                            ``cov_amo_bypass_corrected``
+waiter table full                                   cmg_cover_waiter        ``cov_waiter_table_full``
+barrier with one member                             cmg_cover_barrier       ``cov_barrier_one_member``
+==================================================  ======================  ==============================
+
+An access in the first cycle after each reset is not a cover point, because
+it is a testbench event that the reset tests listed above make on purpose.
+
 Model checking
 ==============
 
@@ -289,19 +358,33 @@ make model runs the models outside CI:
 Make targets
 ============
 
-========== ==================================================================
-target     runs
-========== ==================================================================
-make test  builds every line of every ``dv/*/builds.lst`` and runs every line
-           of every ``dv/*/tests.lst``, failing on any test that fails and is
-           not listed in ``dv/known_issues.lst``
-make model the Murphi models above, outside CI
-make lint  Verilator ``-Wall`` with the waivers of ``rtl/lint.vlt``, and slang,
-           on cmg_small and cmg_large
-make elab  Yosys reads the whole design of each build and fails on an
-           unintended latch, combinational loop, undriven or multiply driven
-           net
-========== ==================================================================
+============= ===============================================================
+target        runs
+============= ===============================================================
+make test     builds every line of every ``dv/*/builds.lst`` and runs every
+              line of every ``dv/*/tests.lst``, failing on any test that fails
+              and is not listed in ``dv/known_issues.lst``
+make coverage merges the coverage files left by the last make test and
+              reports the figures below; it runs no test
+make model    the Murphi models above, outside CI
+make lint     Verilator ``-Wall`` with the waivers of ``rtl/lint.vlt``, and
+              slang, on cmg_small and cmg_large
+make elab     Yosys reads the whole design of each build and fails on an
+              unintended latch, combinational loop, undriven or multiply
+              driven net
+============= ===============================================================
+
+The top-level tests are split into four groups, each with its own Verilator
+build per size: queue locks, recovery and the Murphi cases (``qlock``),
+range locks and barriers (``range``), far atomics and wait-on-address
+(``amo``), and leases, counters and mixed traffic (``mixed``). The build
+``top_<size>_<group>`` defines ``TOP_<GROUP>``, and ``tb_top.sv`` then calls
+only that group's tests. Every test file is still read, so helpers can be
+shared across groups, and Verilator drops a test task that is never called.
+A test line in ``dv/top/tests.lst`` must name the build of its group,
+because a test run on another group's build stops with ``unknown test``.
+With no group defined, ``tb_top.sv`` builds every group, as before the
+split. make test starts the longest builds first.
 
 make formal runs the SymbiYosys proof of credit conservation on one link of
 one class: the credits held upstream, the flit on the link, the credit on its
@@ -325,8 +408,7 @@ command that proves it), and at most two are waived in
 control logic and 16 in data paths, one short of half, because the shares
 of the later draws were set from a miscount of the earlier ones.
 
-Coverage joins CI once every unit runs at the top level, and make pnr and
-make synth run for a release.
+make pnr and make synth run for a release.
 
 Status
 ======
@@ -334,5 +416,7 @@ Status
 Every area above has its bench, and the top-level bench runs every
 operation on both builds. The figures measured so far, the mutant results
 and the tests that fail are listed with their reasons in the README, under
-measured results and known issues. No coverage run has been made, so the
-cover points above are a plan and their reach is not measured.
+measured results and known issues. Coverage has been measured over part of
+the suite only, as the README says under measured results, so the reach of
+the whole suite against the 90% targets and the cover points is not yet
+known.

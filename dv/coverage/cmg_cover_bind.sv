@@ -119,13 +119,16 @@ bind cmg_recovery_log cmg_cover_log u_cov_log (
     .slice_drop(drop_count != StatusW'(drop))
 );
 
-bind cmg_csr cmg_cover_csr #(
-    .Slices(NumSlices),
-    .Counts(NumCounts)
-) u_cov_csr (
+// slice 0 stands for every slice
+bind cmg_csr cmg_cover_csr u_cov_csr (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .count_q(count_q),
+    .acq_full(count_q[0][CountAcq] == '1),
+    .acq_contended_full(count_q[0][CountAcqContended] == '1),
+    .range_blocked_full(count_q[0][CountRangeBlocked] == '1),
+    .amo_full(count_q[0][CountAmo] == '1),
+    .wait_full(count_q[0][CountWait] == '1),
+    .barrier_full(count_q[0][CountBarrier] == '1),
     .wait_sum_full(gen_slice[0].full_q),
     .wait_max_full(wait_max_q[0] == '1)
 );

@@ -1,36 +1,28 @@
-module cmg_cover_csr #(
-    parameter int unsigned Slices = 2,
-    parameter int unsigned Counts = 6
-) (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input logic [31:0] count_q      [Slices][Counts],
-    input logic        wait_sum_full,
-    input logic        wait_max_full
+module cmg_cover_csr (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic acq_full,
+    input logic acq_contended_full,
+    input logic range_blocked_full,
+    input logic amo_full,
+    input logic wait_full,
+    input logic barrier_full,
+    input logic wait_sum_full,
+    input logic wait_max_full
 );
 
-  function automatic logic saturated(logic [31:0] counts[Slices][Counts], int unsigned kind);
-    for (int unsigned s = 0; s < Slices; s++) begin
-      if (counts[s][kind] == '1) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  // per counter of cmg_csr, in its count order
   cov_csr_acq_saturated :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) saturated(count_q, 0));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) acq_full);
   cov_csr_acq_contended_saturated :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) saturated(count_q, 1));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) acq_contended_full);
   cov_csr_range_blocked_saturated :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) saturated(count_q, 2));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) range_blocked_full);
   cov_csr_amo_saturated :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) saturated(count_q, 3));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) amo_full);
   cov_csr_wait_saturated :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) saturated(count_q, 4));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) wait_full);
   cov_csr_barrier_saturated :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) saturated(count_q, 5));
-
-  // slice 0 stands for every slice
+  cover property (@(posedge clk_i) disable iff (!rst_ni) barrier_full);
   cov_csr_wait_sum_saturated :
   cover property (@(posedge clk_i) disable iff (!rst_ni) wait_sum_full);
   cov_csr_wait_max_saturated :

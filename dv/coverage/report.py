@@ -138,20 +138,20 @@ def figure(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-print(f"{'file':34} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}")
+print(f"{'file':30} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6}")
 totals = [0, 0, 0, 0]
 for source in sorted(set(lines) | set(branches)):
     counts = lines.get(source, {}).values(), branches.get(source, {}).values()
     row = [sum(1 for c in counts[0] if c), len(counts[0]), sum(1 for c in counts[1] if c),
            len(counts[1])]
     totals = [a + b for a, b in zip(totals, row)]
-    print(f"{source:34} {row[0]:>7}/{row[1]:<7} {figure(row[0], row[1]):6.1f} "
-          f"{row[2]:>7}/{row[3]:<7} {figure(row[2], row[3]):6.1f}")
+    print(f"{source:30} {row[0]:>6}/{row[1]:<6} {figure(row[0], row[1]):6.1f} "
+          f"{row[2]:>6}/{row[3]:<6} {figure(row[2], row[3]):6.1f}")
 line_figure = figure(totals[0], totals[1])
 branch_figure = figure(totals[2], totals[3])
-print(f"{'total':34} {totals[0]:>7}/{totals[1]:<7} {line_figure:6.1f} "
-      f"{totals[2]:>7}/{totals[3]:<7} {branch_figure:6.1f}")
-for name in os.listdir(os.path.join(root, "rtl")):
+print(f"{'total':30} {totals[0]:>6}/{totals[1]:<6} {line_figure:6.1f} "
+      f"{totals[2]:>6}/{totals[3]:<6} {branch_figure:6.1f}")
+for name in sorted(os.listdir(os.path.join(root, "rtl"))):
     if name.endswith(".sv") and f"rtl/{name}" not in lines and f"rtl/{name}" not in branches:
         print(f"rtl/{name}: no line or branch point")
 

@@ -159,6 +159,7 @@
   `include "tests/top_wait_tile_reset.svh"
   `include "tests/top_wait_full_words.svh"
 
+`ifdef TOP_AMO
   function automatic int unsigned amo_number(string name);
     case (name)
       "top_amo_random_few": return 1;
@@ -256,3 +257,4 @@
     wait (amo_finished);
     u_model.amo_report();
   endtask
+`endif

@@ -177,6 +177,7 @@
   `include "tests/top_range_barrier.svh"
   `include "tests/top_range_purge.svh"
 
+`ifdef TOP_RANGE
   function automatic bit range_known(string name);
     case (name)
       "top_range_c_lock", "top_range_byte_in_word", "top_range_nesting",
@@ -218,3 +219,4 @@
       default: abort("unknown test");
     endcase
   endtask
+`endif

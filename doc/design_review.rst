@@ -237,3 +237,40 @@ Later changes
        and one from a tile that already holds entries there is answered
        FULL.
      - range_case6, top_range_block_between_passes, top_range_cap_starve
+   * - 7
+     - Tile A holds [0x100, +4), B waits on [0x100, +8), and C waits on
+       [0x104, +4) only behind B's older group. B is reset, and its PURGE
+       removes the waiting group but starts no wake pass, so C stays gated
+       until some later RANGE_END in the domain while nothing blocks it.
+     - medium
+     - A PURGE marks a wake pass in every domain where it removed a held or
+       a waiting entry, started once every group begun ahead of it has been
+       decided. The interface specification bounds the time from a
+       RANGE_END or PURGE to the grant it allows.
+     - range_purge_wake, range_purge_wake_2, range_wake_latency,
+       top_range_purge_unblock, top_range_purge_two_domains
+   * - 8
+     - The W beat of a launch is decoded into its window and command in the
+       same cycle as the NEXT-register checks, a 66-level path that misses
+       2,350 ps by 608 ps when the tile agent keeps its hierarchy, and meets
+       it by 1 ps only when flattened.
+     - medium
+     - The window is decoded one-hot from the beat address, the write path
+       holds a head register and a spare with no read multiplexer, a launch
+       stalls only on queue room, and the NEXT registers export their
+       summaries from flops. The acquire still takes 4h + 12 cycles.
+     - make synth SYNTH_TOP=cmg_tile_agent (+294.7 ps), syn/run_synth.sh
+       cmg_tile_agent (+241.1 ps), top_acquire_latency
+   * - 9
+     - Every barrier keeps an 8-bit tag per tile in flops, and each of the
+       four episode-queue entries copies them: 32,768 tag flops per slice of
+       the large build for data written once per arrival and read once per
+       release.
+     - medium
+     - The tags are kept in a tag RAM behind cmg_ram_1r1w, one row per
+       barrier and sense. The last arrival's tag travels with its episode,
+       so an m = 1 arrival is still answered in 3 cycles, and an arrival
+       whose row still owes releases waits in the decide stage.
+     - barrier_tag_rows, barrier_tag_rows_large, barrier_single,
+       syn/run_synth.sh cmg_barrier (68,094 cells before, 20,416 after, small
+       build)

@@ -792,9 +792,9 @@ The tile then runs its recovery sequence:
 3. A NEXT register that was NACKed or is waiting out a NACK backoff is freed
    at once, because no grant will come.
 4. A PURGE request goes to every slice. It follows every earlier request of
-   the tile, and the slice removes the tile's range items and groups (a held
-   group is released and starts a wake pass), waiter entries and barrier
-   arrivals, then answers PURGE_DONE.
+   the tile, and the slice removes the tile's range items and groups (every
+   domain that loses a held or a waiting group gets a wake pass), waiter
+   entries and barrier arrivals, then answers PURGE_DONE.
 
 The AXI port accepts again once every PURGE_DONE has arrived, the
 synchronized tile_rst_ni is high and every WAKE_RETURN that the tile owes

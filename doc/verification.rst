@@ -94,6 +94,40 @@ top      cmg_small and cmg_large               the reference model against the w
 Each area lists its Verilator builds in ``dv/<area>/builds.lst`` and its
 tests in ``dv/<area>/tests.lst``.
 
+The range, amo, waiter, qlock and barrier areas also build their bench at
+``CmgCfgReduced`` (``<area>_reduced``) and run random and table-full seeds
+there, so that no home-unit size is hard-wired. The top-level bench has a
+third build, ``top_reduced``, whose home slices have 16 sets of 2 ways, and
+top_random_locks_reduced runs on it until at least 1,000 ACQs have been
+NACKed and retried.
+
+The following tests cover the range home's PURGE pass, the barrier's tag RAM
+(later cases 7 and 9 of the design review), the reset value of ARG0 and ARG1,
+and the reads of WAIT_SUM and the waiter table at their limits:
+
+===================================  ==============================================
+test                                 what it checks
+===================================  ==============================================
+range_purge_wake, range_purge_wake_2 a PURGE that removes only a waiting group, or a
+                                     held group in one domain and a waiting group in
+                                     another, starts the wake pass that grants the
+                                     group behind it
+range_wake_latency                   the release-to-grant bound of the interface
+                                     specification at the range home, k = 1 to 8
+top_range_purge_unblock,             the same two cases at the ports, with a tile
+top_range_purge_two_domains          reset instead of a PURGE request
+agent_core_arg_reset,                ARG0 and ARG1 read zero after rst_ni and after a
+agent_tile_arg_reset                 tile reset, and a RANGE_ADD with no ARG0 written
+                                     ends MISUSE
+barrier_tag_rows,                    episodes of one barrier piling up behind a
+barrier_tag_rows_large               stalled answer port, with the tag-row hold
+csr_small_sum_carry,                 every 64-bit read of WAIT_SUM across a carry
+csr_large_sum_carry                  into the high half and at saturation is a value
+                                     the sum held
+top_wait_full_words                  all 256 waiter entries of one slice in use on 4
+                                     words, 64 waits answered FULL
+===================================  ==============================================
+
 Invariants
 ==========
 

@@ -46,7 +46,7 @@ module cmg_recovery_log #(
   logic                         in_valid    [NumInputs];
   cmg_err_rec_t                 in_rec      [NumInputs];
   logic                         hold_valid_q[NumInputs];
-  cmg_err_rec_t                 hold_rec_q  [NumInputs];
+  cmg_err_rec_t [NumInputs-1:0] hold_rec_q;
   logic         [NumInputs-1:0] hold_grant;
 
   for (genvar s = 0; s < Cfg.num_slices; s++) begin : gen_slice_in
@@ -84,7 +84,7 @@ module cmg_recovery_log #(
 
   // first level, one record per group and cycle into the group register
   logic         [NumGroups-1:0] group_grant;
-  cmg_err_rec_t                 group_rec_q   [NumGroups];
+  cmg_err_rec_t [NumGroups-1:0] group_rec_q;
   logic         [NumGroups-1:0] group_valid_q;
 
   for (genvar g = 0; g < NumGroups; g++) begin : gen_group
@@ -179,7 +179,7 @@ module cmg_recovery_log #(
   end
 
   // record fifo, which drops rather than holds a record that finds it full
-  cmg_err_rec_t               storage_q   [Depth];
+  cmg_err_rec_t               storage_q    [Depth];
   logic         [   PtrW-1:0] write_ptr_q;
   logic         [   PtrW-1:0] read_ptr_q;
   logic         [ CountW-1:0] count_q;

@@ -46,7 +46,7 @@
     for (int unsigned t = 0; t < NumTiles; t++) begin
       fork
         automatic int unsigned tile = t;
-        random_thread(tile, 0, 4, 80, pool, 1'b1);
+        random_thread(tile, 0, 4, 200, pool, 1'b1);
       join_none
     end
     wait fork;

@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 20
+mode prove
+depth 6
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS --top barrier_formal cmg_pkg.sv cmg_fifo.sv cmg_ram_1r1w.sv cmg_barrier.sv barrier_formal.sv

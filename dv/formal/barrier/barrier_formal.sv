@@ -130,6 +130,22 @@ module barrier_formal
     end
   end
 
+  // every queued episode but a PURGE marker names at least one tile
+  logic [1:0] live_slot;
+  logic       tiles_named;
+
+  always_comb begin
+    tiles_named = 1'b1;
+    for (int unsigned offset = 0; offset < Depth; offset++) begin
+      live_slot = 2'(u_barrier.u_episode_queue.read_ptr_q + 2'(offset));
+      if (offset < 32'(u_barrier.u_episode_queue.count_q)
+          && !u_barrier.u_episode_queue.slot_q[live_slot].marker
+          && u_barrier.u_episode_queue.slot_q[live_slot].tiles == '0) begin
+        tiles_named = 1'b0;
+      end
+    end
+  end
+
   always_comb begin
     if (!first_q) begin
       // every counted arrival is owed one release, held as its bitmap bit or
@@ -137,8 +153,18 @@ module barrier_formal
       assert (owed_q == 4'(u_barrier.arrived_q[index][tile]) + pending);
       assert (owed_q <= 4'(Depth + 2));
       assert (!answered || owed_q != '0);
-      assert (!answered || rsp.hdr.dst == cmg_tile_node(Cfg, TileIdW'(tile)));
-      assert (!answered || rsp.hdr.mtype == MsgBarrierRsp);
+      assert (!(rsp_valid && out_chosen_q) || rsp.hdr.dst == cmg_tile_node(Cfg, TileIdW'(tile)));
+      assert (!(rsp_valid && out_chosen_q) || rsp.hdr.mtype == MsgBarrierRsp);
+
+      // episode queue and release engine
+      assert (u_barrier.u_episode_queue.count_q <= 3'(Depth));
+      assert (u_barrier.u_episode_queue.write_ptr_q == 2'(u_barrier.u_episode_queue.read_ptr_q
+                                                          + u_barrier.u_episode_queue.count_q));
+      assert (32'(u_barrier.s1_valid_q) + 32'(u_barrier.u_episode_queue.count_q) <= Depth);
+      assert (u_barrier.head_valid || u_barrier.sent_q == '0);
+      assert (!u_barrier.head_valid || !u_barrier.head.marker || u_barrier.sent_q == '0);
+      assert (!u_barrier.head_valid || u_barrier.head.marker || u_barrier.remaining != '0);
+      assert (tiles_named);
     end
   end
 

@@ -370,6 +370,18 @@ stand-in stores row 0 alone and asserts that every read addresses row 0.
        72 stored bits. Every bypass source and the memory hold the word of the
        serial order.
      - bounded, 7 cycles
+   * - barrier_release
+     - cmg_barrier (16 barriers), barrier ids 0 and 1 of slice 0 and the
+       same ids on slice 1, tiles 0 to 3, member counts 0 to 7, tags zero
+     - For one tile and barrier chosen freely at the start, the releases owed
+       (counted arrivals, less arrivals that a PURGE withdrew, less OK
+       releases that left) always equal the arrival's bit in the bitmap plus
+       the OK releases for the pair still queued or waiting at the output, so
+       every counted arrival gets exactly one release, and no release leaves
+       that is not owed. Each such release goes to the chosen tile. The
+       episode queue, its fill level and the release engine keep their
+       invariants.
+     - k-induction, 6
 
 The router is proved in parts, because a bounded whole-router check that
 tracked one tagged flit from an input to an output stalled at 7 cycles.
@@ -385,6 +397,16 @@ whole-router properties run as concurrent SVA on every router of the noc
 benches (``cmg_noc_router_props``), with the bound counted in grants of the
 head's output as the manual states it.
 
+The barrier_release harness resets the unit in its first cycle, since the
+unit has no clearing sweep. A release is attributed to the chosen barrier by
+the episode that the release engine sends it from, because the answer flit
+does not name the barrier. A tile may arrive again from another window while
+its earlier release still waits, so the releases owed to one pair are not
+limited to one; they are limited to the queue depth plus two. The tag RAM
+drops out of the proof, because no property reads the answer's tag. The
+unit's own assertions state the same accounting as concurrent SVA for every
+barrier and tile in the barrier bench, so no bind module was added.
+
 The amo_unit proof is bounded because neither k-induction at depth 7 nor
 PDR finished within fifteen minutes, and its depth is 7 because depth 8 took
 over fifteen minutes on a loaded machine. By the pipeline's timing, seven
@@ -398,8 +420,6 @@ finished for them in this release. Simulation covers them:
 * cmg_waiter: every recorded WAIT answered exactly once, and a wake-one
   answering the oldest waiter whose lanes overlap the bytes written (waiter
   bench, top_wait_wake).
-* cmg_barrier: one release per counted arrival and none unowed (barrier
-  bench, reference model per episode).
 * cmg_range_home: no overlap between held entries of different tiles,
   all-or-nothing group grants, and no waiting group granted while an older
   compatible group of its domain waits (range bench, reference model).

@@ -382,6 +382,13 @@ stand-in stores row 0 alone and asserts that every read addresses row 0.
        episode queue, its fill level and the release engine keep their
        invariants.
      - k-induction, 6
+   * - waiter_answer
+     - cmg_waiter (32 entries), sync words 0 and 1 of slice 0, tiles 0 to 3,
+       tags 0 to 3
+     - For one tile and tag chosen freely at the start, a WAIT is answered or
+       withdrawn by a PURGE only while it is owed, never both, and is recorded
+       at most once, and only a recorded WAIT is withdrawn.
+     - bounded, 14 cycles
 
 The router is proved in parts, because a bounded whole-router check that
 tracked one tagged flit from an input to an output stalled at 7 cycles.
@@ -407,6 +414,17 @@ drops out of the proof, because no property reads the answer's tag. The
 unit's own assertions state the same accounting as concurrent SVA for every
 barrier and tile in the barrier bench, so no bind module was added.
 
+The waiter_answer harness resets the unit in its first cycle. It assumes
+that a window sends no second WAIT while its first is owed, and that the
+sender offers an operation only while the waiter shows room, without the
+slack the interface allows. Both are legal uses of the interface. The proof
+is bounded because no induction invariants were written for the table of 32
+linked entries, and its depth is 14 because depth 15 took over two minutes
+on a loaded machine. Within that bound a WAIT can be recorded, woken and
+answered (first at cycle 8) or withdrawn by a PURGE (first at cycle 6), but
+the table cannot fill, so no FULL answer is reached. No cover point checks
+other cases. There is no bind module for the waiter.
+
 The amo_unit proof is bounded because neither k-induction at depth 7 nor
 PDR finished within fifteen minutes, and its depth is 7 because depth 8 took
 over fifteen minutes on a loaded machine. By the pipeline's timing, seven
@@ -417,9 +435,9 @@ injected write. No cover point checks that these cases are reached.
 The following properties of the plan are not proved, because no harness was
 finished for them in this release. Simulation covers them:
 
-* cmg_waiter: every recorded WAIT answered exactly once, and a wake-one
-  answering the oldest waiter whose lanes overlap the bytes written (waiter
-  bench, top_wait_wake).
+* cmg_waiter: every recorded WAIT answered at least once, which no bounded
+  proof can show, and a wake-one answering the oldest waiter whose lanes
+  overlap the bytes written (waiter bench, top_wait_wake).
 * cmg_range_home: no overlap between held entries of different tiles,
   all-or-nothing group grants, and no waiting group granted while an older
   compatible group of its domain waits (range bench, reference model).

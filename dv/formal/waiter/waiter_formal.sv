@@ -122,6 +122,52 @@ module waiter_formal
     end
   end
 
+`ifdef WAKE_ORDER
+  // record order of the entries, and any listed entry older than the one a
+  // wake-one takes that also overlaps the bytes written
+  localparam int unsigned Entries = Cfg.waiter_entries;
+  localparam int unsigned WordW = $clog2(Cfg.sync_words);
+
+  logic [4:0] now_q;
+  logic [4:0] age_q  [Entries];
+  logic [1:0] wake_lanes;
+  logic       older_skipped;
+  logic       woken_overlaps;
+
+  always_ff @(posedge clk_i) begin
+    now_q <= first_q ? '0 : now_q + 5'd1;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (u_waiter.alloc_vec[entry]) begin
+        age_q[entry] <= now_q;
+      end
+    end
+  end
+
+  always_comb begin
+    wake_lanes = u_waiter.s_op_q.size64 ? 2'b11 : u_waiter.s_op_q.sync_addr[2] ? 2'b10 : 2'b01;
+    older_skipped = 1'b0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (u_waiter.listed_q[entry]
+          && u_waiter.word_q[entry] == u_waiter.s_op_q.sync_addr[3+:WordW]
+          && (u_waiter.lanes_q[entry] & wake_lanes) != '0
+          && age_q[entry] < age_q[u_waiter.wake_index]) begin
+        older_skipped = 1'b1;
+      end
+    end
+    woken_overlaps = u_waiter.listed_q[u_waiter.wake_index]
+        && u_waiter.word_q[u_waiter.wake_index] == u_waiter.s_op_q.sync_addr[3+:WordW]
+        && (u_waiter.lanes_q[u_waiter.wake_index] & wake_lanes) != '0;
+  end
+
+  // a wake-one takes the oldest overlapping waiter
+  always_comb begin
+    if (!first_q) begin
+      assert (!u_waiter.wake_go || woken_overlaps);
+      assert (!u_waiter.wake_go || !older_skipped);
+    end
+  end
+`endif
+
   // an answer or a withdrawal only while the WAIT is owed, a withdrawal only
   // of a recorded WAIT, and one record per WAIT
   always_comb begin

@@ -389,6 +389,12 @@ stand-in stores row 0 alone and asserts that every read addresses row 0.
        withdrawn by a PURGE only while it is owed, never both, and is recorded
        at most once, and only a recorded WAIT is withdrawn.
      - bounded, 14 cycles
+   * - waiter_wake_order
+     - cmg_waiter, as for waiter_answer
+     - A wake-one takes a listed waiter of the written word whose lanes
+       overlap the bytes written, and no listed waiter of that word with
+       overlapping lanes was recorded before it.
+     - bounded, 12 cycles
 
 The router is proved in parts, because a bounded whole-router check that
 tracked one tagged flit from an input to an output stalled at 7 cycles.
@@ -423,7 +429,11 @@ linked entries, and its depth is 14 because depth 15 took over two minutes
 on a loaded machine. Within that bound a WAIT can be recorded, woken and
 answered (first at cycle 8) or withdrawn by a PURGE (first at cycle 6), but
 the table cannot fill, so no FULL answer is reached. No cover point checks
-other cases. There is no bind module for the waiter.
+other cases. The waiter_wake_order proof runs the same harness with the
+record order added, which made depth 14 take over two minutes, so its depth
+is 12. Within that bound a wake-one is reached while another overlapping
+waiter of its word stays listed (first at cycle 7). There is no bind module
+for the waiter.
 
 The amo_unit proof is bounded because neither k-induction at depth 7 nor
 PDR finished within fifteen minutes, and its depth is 7 because depth 8 took
@@ -436,8 +446,8 @@ The following properties of the plan are not proved, because no harness was
 finished for them in this release. Simulation covers them:
 
 * cmg_waiter: every recorded WAIT answered at least once, which no bounded
-  proof can show, and a wake-one answering the oldest waiter whose lanes
-  overlap the bytes written (waiter bench, top_wait_wake).
+  proof can show, and wake-one order beyond 12 cycles (waiter bench,
+  top_wait_wake).
 * cmg_range_home: no overlap between held entries of different tiles,
   all-or-nothing group grants, and no waiting group granted while an older
   compatible group of its domain waits (range bench, reference model).

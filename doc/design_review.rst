@@ -171,7 +171,9 @@ Architecture
      - The range home is hardened at 2 domains, and the estimates are
        corrected.
      - syn/run_synth.sh cmg_range_home measured 254,951 cells at 4 domains,
-       about three times the estimate; make pnr is not run yet
+       about three times the estimate, and 60,510 at the reduced preset
+       (16 entries per domain), still past the layout limit; make pnr of the
+       range home is not run yet
 
 Later changes
 =============

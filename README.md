@@ -37,7 +37,12 @@ register header for the APB registers and the command page.
 | large | `cmg_large` | 64 | 8x8 | 8 |
 
 Both are `cmg_top` with one of the two presets of the configuration struct
-`cmg_cfg_t` in `rtl/cmg_pkg.sv`. The RTL file list is `rtl/cmg.f`, and
+`cmg_cfg_t` in `rtl/cmg_pkg.sv`, which also holds every home-unit size (range
+entries, held and open limits and group slots per domain, waiter entries,
+barriers, lock-table sets and ways, and sync memory words). A third preset,
+`CmgCfgReduced`, has the small mesh with reduced home units and serves the
+unit layouts, the formal proofs and one top-level testbench. It is not
+shipped. The RTL file list is `rtl/cmg.f`, and
 simulation adds the macro model with `dv/cmg_sim.f`.
 
 ## Features in this release
@@ -53,7 +58,8 @@ simulation adds the macro model with `dv/cmg_sim.f`.
 - Address-range locks: 4 domains per slice with 32 held and 32 waiting
   ranges each, groups of up to 8 items granted all or nothing, nesting
   inside a range the tile holds, oldest-first wake passes among compatible
-  groups and the capacity block of the interface specification.
+  groups and the capacity block of the interface specification, and a wake
+  pass wherever a tile reset removed a held or a waiting group.
 - Far atomics on 16 KiB of SECDED-protected sync memory per slice: load,
   swap, add, and, or, xor, signed and unsigned min and max, and
   compare-and-swap on 32 and 64 bits, one per cycle per slice with a
@@ -63,8 +69,9 @@ simulation adds the macro model with `dv/cmg_sim.f`.
   word and half, woken one or all by the AMO that changes the word, and a
   wake-one that meets a reset tile handed on to the next waiter.
 - Barriers: 64 per slice, any member count, sense reversal and one release
-  per cycle.
-- The full command page with 16 windows per tile, the blocking WAIT read,
+  per cycle, with the arrival tags in a tag RAM.
+- The full command page with 16 windows per tile (ARG0 and ARG1 reset to
+  zero by rst_ni and by a tile reset), the blocking WAIT read,
   interrupt status and enable, and every AXI4 burst type with narrow and
   partial-strobe beats.
 - The clock-gate handshake with wake priority, cancellation on an early
@@ -82,7 +89,8 @@ simulation adds the macro model with `dv/cmg_sim.f`.
 - A 5-port mesh router with three virtual channels, credit flow control and
   a 2-cycle hop, and network interfaces that add no cycle at zero load.
 
-Not built yet: coverage and `make pnr`.
+`make pnr` is built, but only some units have been laid out (see the known
+issues), so no release is tagged.
 
 ## Running
 
@@ -90,20 +98,23 @@ Not built yet: coverage and `make pnr`.
 |---|---|
 | `make lint` | Verilator `-Wall` with the waivers of `rtl/lint.vlt`, and slang, on both builds |
 | `make elab` | Yosys `read_slang` of both builds, failing on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make formal` | the SymbiYosys proof of credit conservation on a link |
-| `make test` | every Verilator build of `dv/*/builds.lst` and every test of `dv/*/tests.lst` |
+| `make formal` | the SymbiYosys proofs of `dv/formal/proofs.lst` (router credit loop, buffer order, switch and arbiter bounds, queue-lock table invariants, barrier release accounting, and bounded checks of the AMO serial order and the waiter's answers and wake order), each printed with its mode, depth and verdict |
+| `make test` | every Verilator build of `dv/*/builds.lst` and every test of `dv/*/tests.lst`, with line coverage and the cover points of `dv/coverage/` |
+| `make coverage` | merges the coverage files that `make test` left and reports line, branch and cover-point figures for `rtl/` (`dv/coverage/report.py`) |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
 | `make model` | the Murphi models of the queue-lock protocol (rumur, outside CI) |
-| `make synth` | ASAP7 synthesis of a whole build (`SYNTH_TOP`, cmg_large unless set), each distinct module once, timed by OpenSTA at the slow corner (outside CI) |
-| `syn/run_synth.sh <unit>` | ASAP7 synthesis and floorplan-stage timing of one unit (outside CI) |
+| `make synth` | ASAP7 synthesis of a whole build (`SYNTH_TOP`, cmg_large unless set), the large units as parallel jobs (`SYNTH_JOBS`, 2 unless set), timed by OpenSTA at the slow corner (outside CI) |
+| `make pnr` | the stock OpenROAD flow for ASAP7 from `syn/orfs/config.mk` and `syn/orfs/constraints.sdc`, one unit after another (`PNR_UNIT`, every unit unless set), and `syn/orfs/pnr_report.py` over the results (outside CI) |
+| `syn/run_synth.sh <unit>` | ASAP7 synthesis and floorplan-stage timing of one unit, at `SYNTH_PRESET` if set (outside CI) |
 
-The test command is `make lint elab formal test` followed by `make mutants`,
-which is what `.ci/run` calls after installing any missing tool.
+The test command is `make lint elab formal test`, then `make coverage` and
+`make mutants`, which is what `.ci/run` calls after installing any missing
+tool.
 
 ## Measured results
 
-Each figure names the test that printed it, run by `make test` unless a row
-says otherwise. Targets are the customer's.
+Each figure names the test or target that printed it, run by `make test`
+unless a row says otherwise. Targets are the customer's.
 
 | quantity | target | measured | measured by |
 |---|---|---|---|
@@ -112,10 +123,13 @@ says otherwise. Targets are the customer's.
 | all 16 tiles on one lock, 20-cycle hold | every waiter within 15 handoffs, worst wait printed | worst 15 handoffs, worst wait 599 cycles | top_fairness_small |
 | all 64 tiles on one lock, 20-cycle hold | every waiter within 63 handoffs, worst wait printed | worst 63 handoffs, worst wait 2,671 cycles | top_fairness_large |
 | AMO throughput, 8 tiles driving one slice | 1 per cycle per slice on distinct words, 1 per 2 cycles on one word | 1.000 per cycle on distinct words and 0.500 per cycle on one word, counted at the slice | top_amo_throughput |
-| AMO unit alone, answer port ready | 1 per cycle on distinct words | 400 in 400 cycles on distinct words, 400 in 798 on one word | amo_throughput |
+| AMO unit alone, answer port ready | 1 per cycle on distinct words | 400 in 400 cycles on distinct words, 400 in 798 on one word, at both presets | amo_throughput, amo_reduced_throughput |
 | C-Lock Section 3.5 scenario, T0 to T9 | gate order 3, 0, 2 and grant order 0, 2, 3, as the interface specification's table | gated in order 3, 0, 2 and granted in order 0, 2, 3 | top_range_c_lock |
-| barrier release | one release per cycle to every arrived tile | 16 releases in 16 cycles, 64 in 64 | barrier_all, barrier_all_large |
+| range release or purge to grant at the range home, k items granted, n visited first | the interface specification's bound, 11 + n + k after RANGE_END and 8 + n + k after PURGE | 11 + k for k = 1 to 8 after RANGE_END, 8 + n + k after PURGE | range_wake_latency, range_purge_wake, range_purge_wake_2 |
+| barrier release | one release per cycle to every arrived tile, 3 cycles for m = 1 | 16 releases in 16 cycles, 64 in 64; m = 1 answered in 3 cycles | barrier_all, barrier_all_large, barrier_single |
 | waiter answers | one per cycle | 64 wake-all answers in 64 cycles | waiter_rate |
+| wait-on-address at its limit | every answer in a serial order of the word | 256 waits pending on 4 words of one slice and 64 answered FULL; 581 operations checked in 586 search states | top_wait_full_words |
+| NACK and retry at the top level | every NACK predicted by the model's sets | 2,154 NACKs retried among 3,101 grants, none outside a set the model could hold full | top_random_locks_reduced (16 sets of 2 ways) |
 | lease expiry after the first HOLDING cycle, limit L | between L and L + L/16 + 24 cycles | 416 cycles at L = 400 (queue lock), 311 and 319 at L = 300 (range groups) | top_lease_qlock, top_lease_range |
 | network zero-load latency, injection to ejection | 2(h + 1) cycles | exactly 2(h + 1) for every pair, h = 0 to 6 on 4x4 and 0 to 14 on 8x8 | noc_small_latency, noc_large_latency |
 | one class alone on a link | 1 flit per cycle | 200 flits in 200 cycles over 6 hops, each class | noc_small_stream |
@@ -124,64 +138,89 @@ says otherwise. Targets are the customer's.
 | same-set operations back to back | 1 per cycle | 800 operations in 800 cycles | qlock_same_set |
 | Murphi message model (3 tiles, 2 locks) | no violation | 558,231 states, no violation; the reference design's release rule fails in 7 steps | make model |
 | Murphi home pipeline model | no violation | 648,470 states, no violation | make model |
-| planted faults killed | 30 drawn across the units, survivors proved or at most two waived | 26 of 30 killed, 1 proved equivalent by eqy (M18), 2 waived as equivalent by reading (M07, M12), 1 open (M29) | make mutants, dv/csr/m18_eqy.sh |
+| formal proofs | every property of the plan proved, bounded ones with their depth | 9 proofs pass in 2 min 47 s: 6 by k-induction (router credit loop, buffer order, arbiter, switch, queue-lock table, barrier releases), the AMO serial order bounded at 7 cycles and the waiter's answers and wake order bounded at 14 and 12; the range home is not proved | make formal |
+| RTL line and branch coverage | 90% and 90% | 99.2% of lines (2,880 of 2,903 line points) and 98.8% of branches (1,052 of 1,065) over the whole suite, no exclusion; 239 of 249 cover points hit, the other 10 listed as known issues | make coverage |
+| planted faults | 30 drawn across the units, survivors proved or at most two waived | 26 of 30 killed, 3 proved equivalent (M18 and M12 by eqy, M07 by a SymbiYosys miter from reset), 1 waived (M29) | make mutants, dv/csr/m18_eqy.sh, dv/formal/mutants/m07_equiv.sh, dv/formal/mutants/m12_eqy.sh |
+| CI run, `.ci/run` on a clean clone with an empty HOME | under 45 minutes, aim 30 | 2,842 s (47 minutes) on an 8-core machine that a layout run shared; the coverage step failed on one cover point, listed since | .ci/run | .ci/run |
 
-Setup slack at the slow corner after synthesis and floorplan, 2,350 ps clock,
-from `syn/run_synth.sh <unit>` (ASAP7, Yosys without ABC optimization, small
-modules flattened into their parents, ideal clock, before placement), each
-unit with its small-build parameters:
+Synthesis at the slow corner, 2,350 ps clock, from `syn/run_synth.sh <unit>`
+(ASAP7, Yosys without ABC optimization, small modules flattened into their
+parents, ideal clock, before placement), each unit with its small-build
+parameters unless the preset is named. Every figure except cmg_noc_router's
+was measured before the SDC's clock period was given the name that the
+flow's mapping reads, so ABC mapped those netlists without a clock target;
+the slacks are OpenSTA's on those netlists.
 
-| unit | cells | worst setup slack | note |
-|---|---|---|---|
-| cmg_range_home | 256,681 | +301 ps | reg2reg +663 ps |
-| cmg_waiter | 125,187 | +950 ps | run before answers owed to a purged tile were kept, a change that only removes gates |
-| cmg_barrier | 68,094 | +997 ps | reg2reg +1,320 ps |
-| cmg_tile_agent | 51,684 | +1.1 ps | reg2reg |
-| cmg_noc_router | 41,318 | +1,018 ps | earlier run, RTL unchanged since |
-| cmg_amo_unit | 14,965 and 18 macros | +425 ps | hold -5.2 ps on a port-to-port path, left to hold repair |
-| cmg_csr | 10,012 | +218 ps | reg2reg +1,477 ps |
-| cmg_recovery_log | 9,699 | +988 ps | |
+| unit | preset | cells | worst setup slack | note |
+|---|---|---|---|---|
+| cmg_range_home | small | 257,715 | +366.9 ps | reg2reg +662.0 ps |
+| cmg_range_home | reduced | 60,510 | +303.6 ps | above the 40,000-cell layout limit |
+| cmg_tile_agent | small | 50,067 (54,394 after floorplan) | +241.1 ps | in2out from tile_clear_i, reg2reg +645 ps |
+| cmg_noc_router | small | 41,318 | +1,018 ps | earlier run, RTL unchanged since |
+| cmg_waiter | reduced | 26,435 | +900.1 ps | the small preset was not rerun after the sizes became parameters |
+| cmg_amo_unit | small | 14,965 and 18 macros | +424.6 ps | hold -5.2 ps on a port-to-port path, left to hold repair |
+| cmg_amo_unit | reduced | 25,067 and 2 macros | +401.4 ps | check rows in flops |
+| cmg_barrier | small | 20,416 and 2 macros | +648.4 ps | 68,094 cells before the tag RAM |
+| cmg_barrier | large | 44,752 and 8 macros | +537.4 ps | |
+| cmg_qlock_home | small | 8,231 and 8 macros | +967.9 ps | |
+| cmg_qlock_home | reduced | 15,806 | +912.0 ps | table in flops |
+| cmg_csr | small | 10,012 | +218 ps | reg2reg +1,477 ps |
+| cmg_recovery_log | small | 9,699 | +988 ps | |
 
 `make synth SYNTH_TOP=cmg_tile_agent` keeps every submodule as its own
-module and times the whole netlist: 49,819 cells and -608.1 ps, on a
-66-level path from the AXI W slot through the window decode and the NEXT
-registers. `make synth` of a whole build has not run to its end (see the
-known issues), so the cell count and slack of cmg_small and cmg_large are
-not measured. The unit counts put the small build above two million cells.
+module and times the whole netlist: 50,433 cells and +294.7 ps, worst path
+from tile_clear_i into the NEXT registers.
+
+`make synth SYNTH_TOP=cmg_small` ran to its end in about 45 minutes with 2
+jobs on a shared 8-core machine, with `SYNTH_ARGS=-noabc` and the flow's
+one-pass ABC area script: 2,521,917 cells, every job with positive setup
+slack at the slow corner, the worst +208.6 ps in cmg_tile_agent.
+
+Layouts by `make pnr`, read by `syn/orfs/pnr_report.py` (slack in ps):
+
+| unit | how | cells | area (um2) | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
+|---|---|---|---|---|---|---|---|---|---|
+| cmg_noc_ni | whole | 1,418 | 115.4 | +67.6 | +25.0 | +275.0 | +5.5 | 0 | 0 |
+| cmg_noc_ni with a slice | whole, HasSlice=1 | 5,482 | 689.8 | +45.9 | +11.0 | +267.7 | +11.8 | 0 | 0 |
+
+`make pnr` lists the other units and how each goes: the router as
+cmg_noc_input and cmg_noc_output, the tile agent as its six submodules
+(cmg_agent_core alone is 44,070 cells), and the range home, waiter and barrier
+at `CmgCfgReduced`.
 
 ## Known issues
 
-Failing tests and surviving mutants are listed in `dv/known_issues.lst`,
-where they still run and are reported without failing CI.
+Failing tests, unhit cover points and surviving mutants are listed in
+`dv/known_issues.lst`, where they still run and are reported without
+failing CI.
 
 | item | kind | reason |
 |---|---|---|
-| top_mixed_rst | failing test | the reference model takes ARG0 as zero after rst_ni, but ARG0 has no reset, so a RANGE_ADD whose ARG0 write was cut by the reset is predicted MISUSE while the design queues or grants the group. The model is wrong, the design is not known to be. |
-| top_wait_full | failing test | the reference model's search for a serial order of one word gives up after 2,000,000 states when 16 waits and a wake-all AMO meet on that word, and reports that as an error. No design fault is shown by it. |
-| M29 | surviving mutant | an extra loop pass reads an out-of-range domain bank for domain 0; range_random sees no difference, and neither a killing test nor a proof is in place |
-| M07, M12 | waived mutants | equivalent by reading, reasons in `dv/mutants/waivers.tsv`; not proved |
-| cmg_tile_agent timing | missed target, second attempt | best figure +1.1 ps, flattened, by `syn/run_synth.sh cmg_tile_agent`; -608.1 ps with every submodule kept, by `make synth SYNTH_TOP=cmg_tile_agent`. Registering the decoded W beat would cut the path but add a cycle to an uncontended acquire, which measures exactly at its 4h + 12 limit, so it was not done. |
-| make synth of a whole build | check not finished | `make synth SYNTH_TOP=cmg_small` was stopped after 68 minutes while ABC was still mapping cmg_waiter; per-unit figures above come from `syn/run_synth.sh` |
-| unit size | to decide before layout | the range home (256,681 cells), waiter (125,187) and barrier (68,094) are far past 40,000 cells, so `make pnr` must take them at reduced size, which needs their sizes made parameters |
-| coverage, make pnr | checks not built | not in the flow yet |
-| CI time | not measured for this landing | A rehearsal of `.ci/run` on a clean clone spent about 30 minutes in lint, elab, formal and the Verilator builds while other jobs shared the 8-core machine, against the half-hour aim, and its test step did not run because the queue-lock bench's file list lacked the new units (fixed since). The full time of the suite is therefore unknown. `--output-split` did not shorten the builds, and keeping the range home's entry loops as loops cut a slice's largest generated C++ file from 57 MB to 14 MB. |
+| make pnr | layouts not run | only cmg_noc_ni, at both of its sizes, has been laid out and meets every check. The first cmg_csr layout was clean after global routing, and its detailed routing was stopped when the shared machine ran out of memory; it and every other unit are not laid out yet, so no release is tagged |
+| cmg_range_home at the reduced preset | layout limit missed | 60,510 cells at 16 entries (8 held, 8 open, 8 slots) per domain by `SYNTH_PRESET=CmgCfgReduced syn/run_synth.sh cmg_range_home`, past the 40,000-cell limit for a layout. A held limit below 8 would leave an 8-item group waiting forever, so fewer domains or a cheaper compare is needed |
+| make synth of cmg_large | not rerun | `make synth SYNTH_TOP=cmg_large` stopped because the flow took the input holding registers of cmg_recovery_log (6,784 bits at 64 tiles) for a memory past its 4,096-bit limit. The registers are now a packed array, and `SYNTH_PRESET=CmgCfgLarge syn/run_synth.sh cmg_recovery_log` maps the unit alone (23,453 cells, +756.2 ps). The whole large build has not been synthesized again |
+| formal proofs of the range home, and unbounded proofs of the waiter and AMO unit | checks not built | no range-home harness was finished, and the waiter (14 and 12 cycles) and AMO (7 cycles) proofs are bounded because their induction did not close in time; the unit benches and the reference model check these properties in simulation |
+| M29 | waived mutant | the extra loop pass reads an out-of-range bank entry, which Verilator returns as the in-range one, so no simulation can kill it, and eqy cannot prove it through the X; reason in `dv/mutants/waivers.tsv` |
+| CI time | missed target, second attempt | 2,842 s by `.ci/run` against 45 minutes, of which the Verilator builds took about 28 minutes; the cause is in the next row |
+| top-level test builds | CI time | a top-level build takes minutes and several GB, because Verilator copies the per-tile design into the testbench once per tile. Splitting the tests into a build per group took as long per build as the whole testbench, so one build per size is kept |
+| 10 cover points | not hit | eight launch-register by window-state combinations that no test makes, WAIT_MAX saturation (a 32-bit wait no test can run and no bench presets), and a recovery point that cannot be reached as written; each with its reason in `dv/known_issues.lst` |
 | interrupt status bit 1 | behaviour to note | the error bit is set in every cycle the error log is non-empty, so writing 1 clears it only once the log is empty |
 
 Weaknesses found by reading or by the benches, not yet covered:
 
-- The top-level reference model does not track lock-table occupancy, so
-  NACKs and evictions are checked by the unit bench of the home
-  (qlock_nack, qlock_poison) and not predicted at the top level.
-- The reference model checks the final code of a range group but not that a
-  predicted grant arrives promptly; only the tests' own gating and STATUS
-  checks catch a late grant.
-- WAIT_SUM stays far below 2^32 in simulation, so the test of a torn
-  WAIT_SUM read never sees a carry into the high half.
-- A PURGE that removes only waiting range groups starts no wake pass, so a
-  younger group blocked behind them is looked at again only at the next
-  RANGE_END in the domain. This is a delay, not a deadlock, because the
-  groups that hold the domain end in time.
-- The Verilator testbench of the whole design inlines every test into a
-  few large coroutines, so a top-level build takes minutes and several GB
-  (8 minutes and 2.6 GB for top_small, 21 minutes and 4.4 GB for top_large
-  on a loaded 8-core machine).
+- A NACK cannot be seen at the ports, so the top-level check reads the
+  response input of each tile agent inside the design, and it accepts any
+  NACK while the set could be full in some legal order, which on small
+  crowded sets accepts almost every NACK.
+- The range-grant bound at the ports is checked from the R beat of a held
+  WAIT read, with 12 cycles of slack, and after a PURGE from the reset
+  tile's port reopening, which is later than the injection the
+  specification counts from.
+- A path between the slice glue and a unit is timed only on the unit's side
+  in `make synth`, and the 40% port budgets let a path that crosses two
+  units add up to more than one period.
+- The tag of a barrier answer comes straight from the tag RAM's read data and
+  passes the slice's combinational merge; that path was timed at unit level
+  only.
+- Both layout corners read the single-corner liberty of the register-file
+  macro.

@@ -89,7 +89,7 @@ simulation adds the macro model with `dv/cmg_sim.f`.
 - A 5-port mesh router with three virtual channels, credit flow control and
   a 2-cycle hop, and network interfaces that add no cycle at zero load.
 
-`make pnr` is built, but only some units have been laid out (see the known
+`make pnr` is built, but only three units have been laid out (see the known
 issues), so no release is tagged.
 
 ## Running
@@ -182,6 +182,7 @@ Layouts by `make pnr`, read by `syn/orfs/pnr_report.py` (slack in ps):
 |---|---|---|---|---|---|---|---|---|---|
 | cmg_noc_ni | whole | 1,418 | 115.4 | +67.6 | +25.0 | +275.0 | +5.5 | 0 | 0 |
 | cmg_noc_ni with a slice | whole, HasSlice=1 | 5,482 | 689.8 | +45.9 | +11.0 | +267.7 | +11.8 | 0 | 0 |
+| cmg_csr | whole | 10,429 | 1,379.1 | +136.1 | +5.7 | +318.5 | +8.5 | 0 | 0 |
 
 `make pnr` lists the other units and how each goes: the router as
 cmg_noc_input and cmg_noc_output, the tile agent as its six submodules
@@ -196,7 +197,7 @@ failing CI.
 
 | item | kind | reason |
 |---|---|---|
-| make pnr | layouts not run | only cmg_noc_ni, at both of its sizes, has been laid out and meets every check. The first cmg_csr layout was clean after global routing, and its detailed routing was stopped when the shared machine ran out of memory; it and every other unit are not laid out yet, so no release is tagged |
+| make pnr | layouts not run | cmg_noc_ni at both of its sizes and cmg_csr have been laid out and meet every check. The other units of `PNR_UNITS` are not laid out yet, and no gate-level test has run, so no release is tagged |
 | cmg_range_home at the reduced preset | layout limit missed | 60,510 cells at 16 entries (8 held, 8 open, 8 slots) per domain by `SYNTH_PRESET=CmgCfgReduced syn/run_synth.sh cmg_range_home`, past the 40,000-cell limit for a layout. A held limit below 8 would leave an 8-item group waiting forever, so fewer domains or a cheaper compare is needed |
 | make synth of cmg_large | not rerun | `make synth SYNTH_TOP=cmg_large` stopped because the flow took the input holding registers of cmg_recovery_log (6,784 bits at 64 tiles) for a memory past its 4,096-bit limit. The registers are now a packed array, and `SYNTH_PRESET=CmgCfgLarge syn/run_synth.sh cmg_recovery_log` maps the unit alone (23,453 cells, +756.2 ps). The whole large build has not been synthesized again |
 | formal proofs of the range home, and unbounded proofs of the waiter and AMO unit | checks not built | no range-home harness was finished, and the waiter (14 and 12 cycles) and AMO (7 cycles) proofs are bounded because their induction did not close in time; the unit benches and the reference model check these properties in simulation |

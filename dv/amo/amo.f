@@ -8,3 +8,4 @@ rtl/cmg_secded_dec.sv
 rtl/cmg_amo_alu.sv
 rtl/cmg_amo_unit.sv
 dv/amo/tb_amo.sv
+dv/amo/cmg_amo_unit_props.sv

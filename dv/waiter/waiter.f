@@ -6,3 +6,4 @@ rtl/cmg_waiter_first.sv
 rtl/cmg_waiter_answer.sv
 rtl/cmg_waiter.sv
 dv/waiter/tb_waiter.sv
+dv/waiter/cmg_waiter_props.sv

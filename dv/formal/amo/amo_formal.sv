@@ -268,4 +268,72 @@ module amo_formal
     end
   end
 
+  // induction invariants: only legal AMOs on word 0 in flight, spaced two
+  // cycles apart, with the bypass selects that spacing gives
+  function automatic logic legal(logic [1:0] kind, logic [SyncAddrW-1:0] sync_addr);
+    return kind == 2'd0 && sync_addr[SyncAddrW-1:3] == '0;
+  endfunction
+
+  always_comb begin
+    if (!first_q) begin
+      if (u_amo.hold_valid_q) begin
+        assert (legal(2'(u_amo.hold_q.kind), u_amo.hold_q.sync_addr));
+        assert (!u_amo.s1_valid_q && u_amo.s2_valid_q);
+      end
+      if (u_amo.s1_valid_q) begin
+        assert (legal(2'(u_amo.s1_q.kind), u_amo.s1_q.sync_addr));
+        assert (u_amo.s1_lane_q == '0);
+        assert (u_amo.s1_select_q == {
+          u_amo.written_valid_q && !u_amo.s4_valid_q && !u_amo.s3_valid_q,
+          u_amo.s4_valid_q && !u_amo.s3_valid_q,
+          u_amo.s3_valid_q
+        });
+      end else begin
+        assert (u_amo.s1_select_q == '0);
+      end
+      if (u_amo.s2_valid_q) begin
+        assert (legal(2'(u_amo.s2_q.kind), u_amo.s2_q.sync_addr));
+      end
+      assert (!u_amo.s3_valid_q || u_amo.s3_q.word == '0);
+      assert (!u_amo.s4_valid_q || u_amo.s4_q.seen.word == '0);
+      assert (!u_amo.written_valid_q || u_amo.written_q.word == '0);
+      assert (!u_amo.s3_valid_q || !u_amo.s3_q.inject || u_amo.s3_q.write);
+      assert (!u_amo.s3_valid_q || u_amo.s3_q.write || encode_shadow_q == memory_shadow_q);
+      assert (!u_amo.s4_valid_q || u_amo.s4_q.write || write_shadow_q == memory_shadow_q);
+      assert (u_amo.inject_mask_q != '0 && (u_amo.inject_mask_q & (u_amo.inject_mask_q - 1'b1)) == '0);
+      assert (u_amo.inject_seen_q == '0);
+      assert (u_amo.inject_corrected_q && !u_amo.inject_fatal_q);
+    end
+  end
+
+  // reach: three AMOs on the word back to back through the encode-stage
+  // bypass, a corrected error taken through a bypass, and a memory read that
+  // corrects an injected write
+  logic [1:0] encode_bypasses_q;
+  logic       s2_bypass_q;
+
+  always_ff @(posedge clk_i) begin
+    if (first_q) begin
+      encode_bypasses_q <= '0;
+      s2_bypass_q       <= 1'b0;
+    end else begin
+      if (u_amo.s1_valid_q) begin
+        s2_bypass_q <= u_amo.s1_select_q != '0;
+        if (!u_amo.s1_select_q[0]) begin
+          encode_bypasses_q <= '0;
+        end else if (encode_bypasses_q != 2'd3) begin
+          encode_bypasses_q <= encode_bypasses_q + 2'd1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (!first_q) begin
+      cover (u_amo.s2_amo && encode_bypasses_q == 2'd2);
+      cover (u_amo.s2_amo && u_amo.s2_corrected_q && s2_bypass_q);
+      cover (u_amo.s2_amo && u_amo.s2_corrected_q && !s2_bypass_q);
+    end
+  end
+
 endmodule

@@ -296,7 +296,7 @@ The following must each be reached at least once by make test:
   bypass, the waiter table full, and a barrier with one member.
 
 Formal proofs
-======
+=============
 
 make formal runs every line of ``dv/formal/proofs.lst`` with SymbiYosys and
 prints each proof's name, mode, depth, verdict and run time. Anything but a
@@ -307,10 +307,10 @@ immediate assertions and one-expression ``assert property`` only, so every
 property is written twice. The harness under ``dv/formal/<area>/``
 instantiates the unit at ``CmgCfgReduced``, adds the shadow state the
 property needs and states it as immediate assertions. For the router and the
-queue-lock home, a bind module (``cmg_<unit>_props``) states the same
-properties as concurrent SVA and is compiled into the unit's Verilator bench
-through its file list, so they also run at the full sizes. The AMO unit has no
-bind module yet, and its bench checks results against its own model.
+queue-lock home, the AMO unit and the waiter, a bind module
+(``cmg_<unit>_props``) states the same properties as concurrent SVA and is
+compiled into the unit's Verilator bench through its file list, so they also
+run at the full sizes.
 
 Harnesses build their requests from a few free fields and constants, so that
 the unused bits of every register fold away, and they restrict addresses to a
@@ -369,7 +369,14 @@ stand-in stores row 0 alone and asserts that every read addresses row 0.
        interface tables, while single-bit errors are injected into any of the
        72 stored bits. Every bypass source and the memory hold the word of the
        serial order.
-     - bounded, 7 cycles
+     - k-induction, 2
+   * - amo_unit_cover
+     - as for amo_unit
+     - Three AMOs on the word two cycles apart, the second and third through
+       the encode-stage bypass (step 6). A corrected error taken through a
+       bypass (step 4). A memory read that corrects an injected write
+       (step 7).
+     - cover, 12
    * - barrier_release
      - cmg_barrier (16 barriers), barrier ids 0 and 1 of slice 0 and the
        same ids on slice 1, tiles 0 to 3, member counts 0 to 7, tags zero
@@ -383,18 +390,24 @@ stand-in stores row 0 alone and asserts that every read addresses row 0.
        invariants.
      - k-induction, 6
    * - waiter_answer
-     - cmg_waiter (32 entries), sync words 0 and 1 of slice 0, tiles 0 to 3,
+     - cmg_waiter (4 entries), sync words 0 and 1 of slice 0, tiles 0 to 3,
        tags 0 to 3
      - For one tile and tag chosen freely at the start, a WAIT is answered or
        withdrawn by a PURGE only while it is owed, never both, and is recorded
        at most once, and only a recorded WAIT is withdrawn.
-     - bounded, 14 cycles
+     - k-induction, 1
    * - waiter_wake_order
      - cmg_waiter, as for waiter_answer
      - A wake-one takes a listed waiter of the written word whose lanes
        overlap the bytes written, and no listed waiter of that word with
        overlapping lanes was recorded before it.
-     - bounded, 12 cycles
+     - k-induction, 2
+   * - waiter_cover
+     - cmg_waiter, as for waiter_answer
+     - A WAIT of the chosen window withdrawn by a PURGE (step 6), answered OK
+       after its record (step 8) and answered FULL (step 11). A wake-one that
+       leaves another overlapping waiter of its word listed (step 7).
+     - cover, 16
 
 The router is proved in parts, because a bounded whole-router check that
 tracked one tagged flit from an input to an output stalled at 7 cycles.
@@ -420,38 +433,53 @@ drops out of the proof, because no property reads the answer's tag. The
 unit's own assertions state the same accounting as concurrent SVA for every
 barrier and tile in the barrier bench, so no bind module was added.
 
-The waiter_answer harness resets the unit in its first cycle. It assumes
-that a window sends no second WAIT while its first is owed, and that the
-sender offers an operation only while the waiter shows room, without the
-slack the interface allows. Both are legal uses of the interface. The proof
-is bounded because no induction invariants were written for the table of 32
-linked entries, and its depth is 14 because depth 15 took over two minutes
-on a loaded machine. Within that bound a WAIT can be recorded, woken and
-answered (first at cycle 8) or withdrawn by a PURGE (first at cycle 6), but
-the table cannot fill, so no FULL answer is reached. No cover point checks
-other cases. The waiter_wake_order proof runs the same harness with the
-record order added, which made depth 14 take over two minutes, so its depth
-is 12. Within that bound a wake-one is reached while another overlapping
-waiter of its word stays listed (first at cycle 7). There is no bind module
-for the waiter.
+The waiter harnesses reset the unit in their first cycle and shrink the
+table of ``CmgCfgReduced`` to 4 entries, because the induction at 8 entries
+did not finish within five minutes. With 4 entries the table fills, so FULL
+answers are part of the proof. The harness assumes that a window sends no
+second WAIT while its first is owed, and that the sender offers an operation
+only while the waiter shows room, without the slack the interface allows.
+Both are legal uses of the interface. The induction invariants state that the
+WAIT owed to the chosen window sits in exactly one place (the input queue, the
+match stage, a listed or pending entry, the FULL queue, the answer register or
+the output queue), the fill levels of the three queues against the room
+shown, the flags and links of the entry lists (one head, one tail and one
+predecessor per entry, successors in the same list), and the select stage's
+copy of the heads of its word. waiter_wake_order adds a record-order matrix
+kept by the harness and states that every list runs oldest first and that
+every valid fence points at the youngest older entry of the other list.
 
-The amo_unit proof is bounded because neither k-induction at depth 7 nor
-PDR finished within fifteen minutes, and its depth is 7 because depth 8 took
-over fifteen minutes on a loaded machine. By the pipeline's timing, seven
-cycles from the sweep's end are enough for three same-word AMOs two cycles
-apart to be answered through the bypass and for a memory read to follow an
-injected write. No cover point checks that these cases are reached.
+cmg_waiter_props runs in the waiter and waiter_reduced builds. It follows
+every entry from its record to its answer or its withdrawal, checks that an
+OK answer leaves only for a window owed one, and checks every wake-one and
+wake-all against the record order at 256 and 32 entries.
+
+The amo_unit harness starts in the state that the clearing sweep leaves. Its
+requests are AMOs on sync word 0 only, so no WAIT, WAKE_RETURN or PURGE enters
+the pipeline, and the injection mask has one bit set. Its induction invariants
+state that only such AMOs are in flight, that they are at least two cycles
+apart, which bypass select that spacing gives in the check stage, that the
+injection registers hold a single-bit mask, and that every stage and the
+memory hold the word of the serial order. The proofs run on the bitwuzla
+solver, because yices and boolector took several minutes on the same
+induction steps.
+
+cmg_amo_unit_props runs in the amo and amo_reduced builds. It keeps shadow
+copies of every sync word and applies each accepted operation to them when it
+reaches the execute stage, in the order of acceptance, with the state of an
+injected word (correctable or uncorrectable). It checks that every operation
+reaches the execute stage once and in order, and that every AMO and WAIT
+answer and every operation sent to the waiter equals that serial order.
 
 The following properties of the plan are not proved, because no harness was
 finished for them in this release. Simulation covers them:
 
-* cmg_waiter: every recorded WAIT answered at least once, which no bounded
-  proof can show, and wake-one order beyond 12 cycles (waiter bench,
-  top_wait_wake).
+* cmg_waiter: every recorded WAIT answered at least once, a liveness
+  property that the invariants do not give (waiter bench, top_wait_wake).
 * cmg_range_home: no overlap between held entries of different tiles,
   all-or-nothing group grants, and no waiting group granted while an older
   compatible group of its domain waits (range bench, reference model).
-=======
+
 Coverage
 ========
 

@@ -3,7 +3,7 @@ mode cover
 depth 12
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS --top amo_formal cmg_pkg.sv cmg_amo_pkg.sv cmg_fifo.sv cmg_ram_1r1w_row0.sv cmg_secded_enc.sv cmg_secded_dec.sv cmg_amo_alu.sv cmg_amo_unit.sv amo_formal.sv

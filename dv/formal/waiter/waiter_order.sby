@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 12
+mode prove
+depth 2
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D WAKE_ORDER --top waiter_formal cmg_pkg.sv cmg_fifo.sv cmg_ram_1r1w.sv cmg_waiter_first.sv cmg_waiter_answer.sv cmg_waiter.sv waiter_formal.sv

@@ -434,12 +434,12 @@ unit's own assertions state the same accounting as concurrent SVA for every
 barrier and tile in the barrier bench, so no bind module was added.
 
 The waiter harnesses reset the unit in their first cycle and shrink the
-table of ``CmgCfgReduced`` to 4 entries, because the induction at 8 entries
-did not finish within five minutes. With 4 entries the table fills, so FULL
-answers are part of the proof. The harness assumes that a window sends no
-second WAIT while its first is owed, and that the sender offers an operation
-only while the waiter shows room, without the slack the interface allows.
-Both are legal uses of the interface. The induction invariants state that the
+table of ``CmgCfgReduced`` to 4 entries, because both inductions at 8
+entries ran for seven minutes without a result. With 4 entries the table
+fills, so FULL answers are part of the proof. The harness assumes that a
+window sends no second WAIT while its first is owed, and that the sender
+offers an operation only while the waiter shows room, without the slack the
+interface allows. Both are legal uses of the interface. The induction invariants state that the
 WAIT owed to the chosen window sits in exactly one place (the input queue, the
 match stage, a listed or pending entry, the FULL queue, the answer register or
 the output queue), the fill levels of the three queues against the room
@@ -460,9 +460,7 @@ the pipeline, and the injection mask has one bit set. Its induction invariants
 state that only such AMOs are in flight, that they are at least two cycles
 apart, which bypass select that spacing gives in the check stage, that the
 injection registers hold a single-bit mask, and that every stage and the
-memory hold the word of the serial order. The proofs run on the bitwuzla
-solver, because yices and boolector took several minutes on the same
-induction steps.
+memory hold the word of the serial order.
 
 cmg_amo_unit_props runs in the amo and amo_reduced builds. It keeps shadow
 copies of every sync word and applies each accepted operation to them when it
@@ -470,6 +468,10 @@ reaches the execute stage, in the order of acceptance, with the state of an
 injected word (correctable or uncorrectable). It checks that every operation
 reaches the execute stage once and in order, and that every AMO and WAIT
 answer and every operation sent to the waiter equals that serial order.
+
+The AMO and waiter proofs use the bitwuzla solver. On the amo_unit induction
+yices took over twice as long and boolector gave no result in four minutes,
+and on the waiter_answer induction yices gave none in ninety seconds.
 
 The following properties of the plan are not proved, because no harness was
 finished for them in this release. Simulation covers them:

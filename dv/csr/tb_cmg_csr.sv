@@ -350,6 +350,9 @@ module tb_cmg_csr #(
   bit [NumWaitSrcs-1:0] lane_on = '1;
   int big_percent = 10;
   int small_limit = 300;
+  bit wait_span_on;
+  logic [31:0] wait_low;
+  logic [31:0] wait_high;
   bit records_on;
   int unsigned records_left;
   int unsigned offered;
@@ -378,6 +381,7 @@ module tb_cmg_csr #(
           next.wait_valid[l] = lane_on[l] && $urandom_range(0, 2) == 0;
           next.wait_cycles[l] = $urandom_range(0, 99) < big_percent ? $urandom :
               32'($urandom_range(0, small_limit));
+          if (wait_span_on) next.wait_cycles[l] = $urandom_range(wait_high, wait_low);
         end
         if (next.acq && model_count[s][0] != '1) model_count[s][0]++;
         if (next.acq_contended && model_count[s][1] != '1) model_count[s][1]++;
@@ -878,6 +882,59 @@ module tb_cmg_csr #(
     read_counters();
   endtask
 
+  // WAIT_MAX is preset below the top, because a wait long enough to reach it takes 2^32 - 1
+  // cycles
+  task automatic wait_max_phase(logic [31:0] low, logic [31:0] high, int unsigned cycles);
+    wait_low = low;
+    wait_high = high;
+    wait_span_on = 1'b1;
+    events_on = 1'b1;
+    repeat (cycles) @(posedge clk);
+    quiet(8);
+    wait_span_on = 1'b0;
+    read_counters();
+  endtask
+
+  task automatic test_wait_max();
+    logic [31:0] preset = 32'hFFFF_FF00;
+    quiet(8);
+    check_access(12'h080, 1'b1, '1, 4'h1);
+    quiet(8);
+    for (int s = 0; s < NumSlices; s++) begin
+      dut.wait_max_q[s] = preset;
+      model_max[s] = preset;
+    end
+    read_counters();
+
+    // waits below the preset, between it and the top, then at the top
+    wait_max_phase(32'hFFFF_FE00, preset, 100);
+    for (int s = 0; s < NumSlices; s++) begin
+      if (model_max[s] != preset) fail("a wait below the preset changed WAIT_MAX in the model");
+    end
+
+    wait_max_phase(preset + 1, 32'hFFFF_FFF0, 100);
+    for (int s = 0; s < NumSlices; s++) begin
+      if (model_max[s] == preset || model_max[s] == '1) fail("WAIT_MAX not raised below the top");
+    end
+
+    wait_max_phase(32'hFFFF_FFF8, '1, 200);
+    for (int s = 0; s < NumSlices; s++) begin
+      if (model_max[s] != '1) fail("WAIT_MAX saturation not reached");
+    end
+
+    // once at the top it stays there, for any later wait
+    big_percent = 50;
+    events_on = 1'b1;
+    repeat (200) @(posedge clk);
+    quiet(8);
+    big_percent = 10;
+    read_counters();
+
+    // a clear of slice 0 empties its WAIT_MAX only
+    check_access(12'h080, 1'b1, 32'h1, 4'h1);
+    read_counters();
+  endtask
+
   // INIT_STATUS bit 1, and the ECC arm bit cleared by a used injection
   task automatic test_init_ecc();
     logic [31:0] rdata;
@@ -1059,6 +1116,7 @@ module tb_cmg_csr #(
       "lanes": test_lanes();
       "snapshot": test_snapshot();
       "sum_carry": test_sum_carry();
+      "wait_max": test_wait_max();
       "init_ecc": test_init_ecc();
       default: fail($sformatf("unknown test %s", test));
     endcase

@@ -10,9 +10,10 @@ module cmg_cover_amo
     input logic        bypass_corrected
 );
 
-  // every AMO kind on both sizes with every wake mode
-  covergroup cg_amo_kind @(posedge clk_i iff (rst_ni && amo));
-    cp_op: coverpoint op {
+  // every AMO kind on both sizes with every wake mode, sampled through sample() by each
+  // instance (see cmg_cover_window)
+  covergroup cg_amo_kind with function sample (cmg_amo_op_e kind, logic size, cmg_wake_e mode);
+    cp_op: coverpoint kind {
       bins load = {AmoLoad};
       bins swap = {AmoSwap};
       bins add = {AmoAdd};
@@ -25,12 +26,16 @@ module cmg_cover_amo
       bins umax = {AmoUmax};
       bins cas = {AmoCas};
     }
-    cp_size: coverpoint size64 {bins word32 = {1'b0}; bins word64 = {1'b1};}
-    cp_wake: coverpoint wake {bins none = {WakeNone}; bins one = {WakeOne}; bins all = {WakeAll};}
+    cp_size: coverpoint size {bins word32 = {1'b0}; bins word64 = {1'b1};}
+    cp_wake: coverpoint mode {bins none = {WakeNone}; bins one = {WakeOne}; bins all = {WakeAll};}
     x_op_size_wake: cross cp_op, cp_size, cp_wake;
   endgroup
 
   cg_amo_kind u_kind = new;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && amo) u_kind.sample(op, size64, wake);
+  end
 
   cov_amo_bypass_corrected :
   cover property (@(posedge clk_i) disable iff (!rst_ni) bypass_corrected);

@@ -15,25 +15,31 @@ module cmg_cover_axi
   assign ar_fire = axi_req_i.ar_valid && axi_rsp_o.ar_ready;
   assign w_fire  = axi_req_i.w_valid && axi_rsp_o.w_ready;
 
-  // burst type against narrow beats, per direction
-  covergroup cg_axi_write @(posedge clk_i iff (rst_ni && aw_fire));
-    cp_burst: coverpoint axi_req_i.aw.burst {
+  // burst type against narrow beats, per direction, sampled by each instance (see
+  // cmg_cover_window)
+  covergroup cg_axi_write with function sample (logic [1:0] burst, logic narrow);
+    cp_burst: coverpoint burst {
       bins fixed = {AxiBurstFixed}; bins incr = {AxiBurstIncr}; bins wrap = {AxiBurstWrap};
     }
-    cp_narrow: coverpoint axi_req_i.aw.size != 3'd3;
+    cp_narrow: coverpoint narrow;
     x_burst_narrow: cross cp_burst, cp_narrow;
   endgroup
 
-  covergroup cg_axi_read @(posedge clk_i iff (rst_ni && ar_fire));
-    cp_burst: coverpoint axi_req_i.ar.burst {
+  covergroup cg_axi_read with function sample (logic [1:0] burst, logic narrow);
+    cp_burst: coverpoint burst {
       bins fixed = {AxiBurstFixed}; bins incr = {AxiBurstIncr}; bins wrap = {AxiBurstWrap};
     }
-    cp_narrow: coverpoint axi_req_i.ar.size != 3'd3;
+    cp_narrow: coverpoint narrow;
     x_burst_narrow: cross cp_burst, cp_narrow;
   endgroup
 
   cg_axi_write u_write = new;
   cg_axi_read  u_read = new;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && aw_fire) u_write.sample(axi_req_i.aw.burst, axi_req_i.aw.size != 3'd3);
+    if (rst_ni && ar_fire) u_read.sample(axi_req_i.ar.burst, axi_req_i.ar.size != 3'd3);
+  end
 
   cov_axi_partial_strobe :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -14,9 +14,15 @@ module cmg_cover_window (
 );
   import cmg_pkg::*;
 
+  // Each covergroup is sampled through sample() with arguments, called by its own instance.
+  // With a clocking event instead, Verilator 5.052 makes every instance read the signals of
+  // the first one, so only the first tile agent or slice was ever seen.
+
   // every launch register in every window state
-  covergroup cg_window_launch @(posedge clk_i iff (rst_ni && launch));
-    cp_register: coverpoint launch_offset {
+  covergroup cg_window_launch with function sample (
+      logic [6:0] register_offset, logic [2:0] window_state
+  );
+    cp_register: coverpoint register_offset {
       bins lock_acq = {WinLockAcq};
       bins lock_rel = {WinLockRel};
       bins amo = {WinAmo};
@@ -26,7 +32,7 @@ module cmg_cover_window (
       bins range_end = {WinRangeEnd};
       bins barrier = {WinBarrier};
     }
-    cp_state: coverpoint launch_state {
+    cp_state: coverpoint window_state {
       bins idle = {3'd0};
       bins pending = {3'd1};
       bins done = {3'd2};
@@ -38,8 +44,8 @@ module cmg_cover_window (
   endgroup
 
   // every status code a core can read
-  covergroup cg_window_status @(posedge clk_i iff (rst_ni && status_read));
-    cp_code: coverpoint status_code {
+  covergroup cg_window_status with function sample (logic [3:0] read_code);
+    cp_code: coverpoint read_code {
       bins idle = {StIdle};
       bins pending = {StPending};
       bins ok = {StOk};
@@ -56,6 +62,11 @@ module cmg_cover_window (
 
   cg_window_launch u_launch = new;
   cg_window_status u_status = new;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && launch) u_launch.sample(launch_offset, launch_state);
+    if (rst_ni && status_read) u_status.sample(status_code);
+  end
 
   // SLVERR causes
   cov_window_slverr_page_write :

@@ -285,8 +285,9 @@ The following must each be reached at least once by make test:
 * gate entry cancelled by completion, by interrupt and by a VALID, wake
   raised by a tile reset with wait_ack high, and the R beat of the held read
   delivered after wake,
-* each recovery state entered with traffic in flight, and an access in the
-  first cycle after each reset,
+* each recovery state entered with traffic in flight, a range group held by
+  a reset tile removed by the PURGE at its home, and an access in the first
+  cycle after each reset,
 * a credit counter at zero for each class, and all five inputs of one
   router output contending,
 * the error log full with a record dropped, and every counter saturated.
@@ -487,7 +488,11 @@ report. Reachable logic is never excluded.
 The cover points are cover properties and covergroups in bind modules under
 ``dv/coverage/``, bound by ``cmg_cover_bind.sv``. A bind whose module is not
 part of a bench is ignored by Verilator, so every build reads the same list
-(slang reports such a bind as an error).
+(slang reports such a bind as an error). Each covergroup is sampled by its own
+instance, which calls ``sample()`` with the values as arguments. With a
+clocking event on the covergroup, Verilator 5.052 makes every instance of a
+bind module read the signals of the first instance, so at the top level only
+tile 0 and slice 0 were seen.
 
 ==================================================  ======================  ==============================
 cover point of the plan                             bind module             names
@@ -511,12 +516,18 @@ error log full and dropping                         cmg_cover_log           ``co
 every counter saturated, WAIT_SUM and WAIT_MAX      cmg_cover_csr           ``cov_csr_*_saturated``
 included, in slice 0
 range nesting, capacity block set and cleared,      cmg_cover_range         ``cov_range_*``
-FULL on arrival and in a wake pass
+FULL on arrival and in a wake pass, a held group
+removed by a PURGE
 AMO kind by size by wake mode, ECC bypass           cmg_cover_amo           ``cg_amo_kind``,
                                                                             ``cov_amo_bypass_corrected``
 waiter table full                                   cmg_cover_waiter        ``cov_waiter_table_full``
 barrier with one member                             cmg_cover_barrier       ``cov_barrier_one_member``
 ==================================================  ======================  ==============================
+
+A tile reset clears the tile's windows before its recovery sequence reaches
+the release step, so no window holds a range group there. The group held by
+the reset tile is removed at its home by the PURGE, which
+``cov_range_purge_held`` watches.
 
 An access in the first cycle after each reset is not a cover point, because
 it is a testbench event that the reset tests listed above make on purpose.

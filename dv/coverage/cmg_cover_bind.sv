@@ -93,7 +93,6 @@ bind cmg_recovery cmg_cover_recovery u_cov_recovery (
     .clear_i      (clear_i),
     .clear_q      (clear_q),
     .lock_held    (|lock_held_i),
-    .range_held   (|range_held_i),
     .next_busy_i  (next_busy_i),
     .wake_busy_i  (wake_busy_i),
     .purge_stalled(purge_valid_o && !purge_taken_i),
@@ -141,7 +140,8 @@ bind cmg_range_home cmg_cover_range u_cov_range (
     .block_cleared  (pass_clear && dec_block),
     .full_on_arrival(refuse_full && !dec_op_q.in_pass),
     .full_in_pass   (refuse_full && dec_op_q.in_pass),
-    .grant_in_pass  (grant && dec_op_q.in_pass)
+    .grant_in_pass  (grant && dec_op_q.in_pass),
+    .purge_held     (purge_take && purge_held != '0)
 );
 
 bind cmg_amo_unit cmg_cover_amo u_cov_amo (

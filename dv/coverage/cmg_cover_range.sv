@@ -6,7 +6,8 @@ module cmg_cover_range (
     input logic block_cleared,
     input logic full_on_arrival,
     input logic full_in_pass,
-    input logic grant_in_pass
+    input logic grant_in_pass,
+    input logic purge_held
 );
 
   cov_range_nesting :
@@ -21,5 +22,9 @@ module cmg_cover_range (
   cover property (@(posedge clk_i) disable iff (!rst_ni) full_in_pass);
   cov_range_grant_in_pass :
   cover property (@(posedge clk_i) disable iff (!rst_ni) grant_in_pass);
+
+  // a tile reset releases its held groups here, because the reset clears its windows first
+  cov_range_purge_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) purge_held);
 
 endmodule

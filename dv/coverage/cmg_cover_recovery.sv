@@ -5,7 +5,6 @@ module cmg_cover_recovery (
     input logic       clear_i,
     input logic       clear_q,
     input logic       lock_held,
-    input logic       range_held,
     input logic       next_busy_i,
     input logic       wake_busy_i,
     input logic       purge_stalled,
@@ -22,8 +21,6 @@ module cmg_cover_recovery (
   // each step entered with work in flight
   cov_recovery_release_lock :
   cover property (@(posedge clk_i) disable iff (!rst_ni) state_q == Release && lock_held);
-  cov_recovery_release_range :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) state_q == Release && range_held);
   cov_recovery_drain_busy :
   cover property (@(posedge clk_i) disable iff (!rst_ni) state_q == Drain && next_busy_i);
   cov_recovery_purge_stalled :

@@ -176,6 +176,7 @@
   `include "tests/top_range_random.svh"
   `include "tests/top_range_barrier.svh"
   `include "tests/top_range_purge.svh"
+  `include "tests/top_window_misuse.svh"
 
 `ifdef TOP_RANGE
   function automatic bit range_known(string name);
@@ -188,7 +189,7 @@
           "top_barrier_all", "top_barrier_all_large", "top_barrier_episodes",
           "top_barrier_misuse", "top_barrier_next_during_release",
           "top_barrier_next_during_release_large", "top_range_purge_unblock",
-          "top_range_purge_two_domains":
+          "top_range_purge_two_domains", "top_window_misuse":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -216,6 +217,7 @@
       test_barrier_next_during_release();
       "top_range_purge_unblock": test_range_purge_unblock(1'b0);
       "top_range_purge_two_domains": test_range_purge_unblock(1'b1);
+      "top_window_misuse": test_window_misuse();
       default: abort("unknown test");
     endcase
   endtask

@@ -103,7 +103,8 @@ NACKed and retried.
 
 The following tests cover the range home's PURGE pass, the barrier's tag RAM
 (later cases 7 and 9 of the design review), the reset value of ARG0 and ARG1,
-and the reads of WAIT_SUM and the waiter table at their limits:
+the launches that a window refuses, and the reads of WAIT_SUM, WAIT_MAX and the
+waiter table at their limits:
 
 ===================================  ==============================================
 test                                 what it checks
@@ -126,6 +127,12 @@ csr_large_sum_carry                  into the high half and at saturation is a v
                                      the sum held
 top_wait_full_words                  all 256 waiter entries of one slice in use on 4
                                      words, 64 waits answered FULL
+csr_small_wait_max,                  WAIT_MAX preset just below the top keeps the
+csr_large_wait_max                   largest wait, reaches all ones and stays there
+top_window_misuse                    every launch that a COLLECTING window or one
+                                     holding a range group refuses answers SLVERR
+                                     and has no effect, on three tiles, and the
+                                     window takes every launch afterwards
 ===================================  ==============================================
 
 Invariants

@@ -106,34 +106,34 @@ The following tests cover the range home's PURGE pass, the barrier's tag RAM
 the launches that a window refuses, and the reads of WAIT_SUM, WAIT_MAX and the
 waiter table at their limits:
 
-===================================  ==============================================
-test                                 what it checks
-===================================  ==============================================
-range_purge_wake, range_purge_wake_2 a PURGE that removes only a waiting group, or a
-                                     held group in one domain and a waiting group in
-                                     another, starts the wake pass that grants the
-                                     group behind it
-range_wake_latency                   the release-to-grant bound of the interface
-                                     specification at the range home, k = 1 to 8
-top_range_purge_unblock,             the same two cases at the ports, with a tile
-top_range_purge_two_domains          reset instead of a PURGE request
-agent_core_arg_reset,                ARG0 and ARG1 read zero after rst_ni and after a
-agent_tile_arg_reset                 tile reset, and a RANGE_ADD with no ARG0 written
-                                     ends MISUSE
-barrier_tag_rows,                    episodes of one barrier piling up behind a
-barrier_tag_rows_large               stalled answer port, with the tag-row hold
-csr_small_sum_carry,                 every 64-bit read of WAIT_SUM across a carry
-csr_large_sum_carry                  into the high half and at saturation is a value
-                                     the sum held
-top_wait_full_words                  all 256 waiter entries of one slice in use on 4
-                                     words, 64 waits answered FULL
-csr_small_wait_max,                  WAIT_MAX preset just below the top keeps the
-csr_large_wait_max                   largest wait, reaches all ones and stays there
-top_window_misuse                    every launch that a COLLECTING window or one
-                                     holding a range group refuses answers SLVERR
-                                     and has no effect, on three tiles, and the
-                                     window takes every launch afterwards
-===================================  ==============================================
+====================================  ==============================================
+test                                  what it checks
+====================================  ==============================================
+range_purge_wake, range_purge_wake_2  a PURGE that removes only a waiting group, or a
+                                      held group in one domain and a waiting group in
+                                      another, starts the wake pass that grants the
+                                      group behind it
+range_wake_latency                    the release-to-grant bound of the interface
+                                      specification at the range home, k = 1 to 8
+top_range_purge_unblock,              the same two cases at the ports, with a tile
+top_range_purge_two_domains           reset instead of a PURGE request
+agent_core_arg_reset,                 ARG0 and ARG1 read zero after rst_ni and after a
+agent_tile_arg_reset                  tile reset, and a RANGE_ADD with no ARG0 written
+                                      ends MISUSE
+barrier_tag_rows,                     episodes of one barrier piling up behind a
+barrier_tag_rows_large                stalled answer port, with the tag-row hold
+csr_small_sum_carry,                  every 64-bit read of WAIT_SUM across a carry
+csr_large_sum_carry                   into the high half and at saturation is a value
+                                      the sum held
+top_wait_full_words                   all 256 waiter entries of one slice in use on 4
+                                      words, 64 waits answered FULL
+csr_small_wait_max,                   WAIT_MAX preset just below the top keeps the
+csr_large_wait_max                    largest wait, reaches all ones and stays there
+top_window_misuse                     every launch that a COLLECTING window or one
+                                      holding a range group refuses answers SLVERR
+                                      and has no effect, on three tiles, and the
+                                      window takes every launch afterwards
+====================================  ==============================================
 
 Invariants
 ==========

@@ -103,30 +103,37 @@ NACKed and retried.
 
 The following tests cover the range home's PURGE pass, the barrier's tag RAM
 (later cases 7 and 9 of the design review), the reset value of ARG0 and ARG1,
-and the reads of WAIT_SUM and the waiter table at their limits:
+the launches that a window refuses, and the reads of WAIT_SUM, WAIT_MAX and the
+waiter table at their limits:
 
-======================================  ==============================================
-test                                    what it checks
-======================================  ==============================================
-range_purge_wake, range_purge_wake_2    a PURGE that removes only a waiting group, or a
-                                        held group in one domain and a waiting group in
-                                        another, starts the wake pass that grants the
-                                        group behind it
-range_wake_latency                      the release-to-grant bound of the interface
-                                        specification at the range home, k = 1 to 8
-top_range_purge_unblock,                the same two cases at the ports, with a tile
-top_range_purge_two_domains             reset instead of a PURGE request
-agent_core_arg_reset,                   ARG0 and ARG1 read zero after rst_ni and after a
-agent_tile_arg_reset                    tile reset, and a RANGE_ADD with no ARG0 written
-                                        ends MISUSE
-barrier_tag_rows,                       episodes of one barrier piling up behind a
-barrier_tag_rows_large                  stalled answer port, with the tag-row hold
-csr_small_sum_carry,                    every 64-bit read of WAIT_SUM across a carry
-csr_large_sum_carry                     into the high half and at saturation is a value
-                                        the sum held
-top_wait_full_words                     all 256 waiter entries of one slice in use on 4
-                                        words, 64 waits answered FULL
-======================================  ==============================================
+====================================  ==============================================
+test                                  what it checks
+====================================  ==============================================
+range_purge_wake, range_purge_wake_2  a PURGE that removes only a waiting group, or a
+                                      held group in one domain and a waiting group in
+                                      another, starts the wake pass that grants the
+                                      group behind it
+range_wake_latency                    the release-to-grant bound of the interface
+                                      specification at the range home, k = 1 to 8
+top_range_purge_unblock,              the same two cases at the ports, with a tile
+top_range_purge_two_domains           reset instead of a PURGE request
+agent_core_arg_reset,                 ARG0 and ARG1 read zero after rst_ni and after a
+agent_tile_arg_reset                  tile reset, and a RANGE_ADD with no ARG0 written
+                                      ends MISUSE
+barrier_tag_rows,                     episodes of one barrier piling up behind a
+barrier_tag_rows_large                stalled answer port, with the tag-row hold
+csr_small_sum_carry,                  every 64-bit read of WAIT_SUM across a carry
+csr_large_sum_carry                   into the high half and at saturation is a value
+                                      the sum held
+top_wait_full_words                   all 256 waiter entries of one slice in use on 4
+                                      words, 64 waits answered FULL
+csr_small_wait_max,                   WAIT_MAX preset just below the top keeps the
+csr_large_wait_max                    largest wait, reaches all ones and stays there
+top_window_misuse                     every launch that a COLLECTING window or one
+                                      holding a range group refuses answers SLVERR
+                                      and has no effect, on three tiles, and the
+                                      window takes every launch afterwards
+====================================  ==============================================
 
 Invariants
 ==========
@@ -285,8 +292,9 @@ The following must each be reached at least once by make test:
 * gate entry cancelled by completion, by interrupt and by a VALID, wake
   raised by a tile reset with wait_ack high, and the R beat of the held read
   delivered after wake,
-* each recovery state entered with traffic in flight, and an access in the
-  first cycle after each reset,
+* each recovery state entered with traffic in flight, a range group held by
+  a reset tile removed by the PURGE at its home, and an access in the first
+  cycle after each reset,
 * a credit counter at zero for each class, and all five inputs of one
   router output contending,
 * the error log full with a record dropped, and every counter saturated.
@@ -517,7 +525,11 @@ report. Reachable logic is never excluded.
 The cover points are cover properties and covergroups in bind modules under
 ``dv/coverage/``, bound by ``cmg_cover_bind.sv``. A bind whose module is not
 part of a bench is ignored by Verilator, so every build reads the same list
-(slang reports such a bind as an error).
+(slang reports such a bind as an error). Each covergroup is sampled by its own
+instance, which calls ``sample()`` with the values as arguments. With a
+clocking event on the covergroup, Verilator 5.052 makes every instance of a
+bind module read the signals of the first instance, so at the top level only
+tile 0 and slice 0 were seen.
 
 ==================================================  ======================  ==============================
 cover point of the plan                             bind module             names
@@ -541,12 +553,18 @@ error log full and dropping                         cmg_cover_log           ``co
 every counter saturated, WAIT_SUM and WAIT_MAX      cmg_cover_csr           ``cov_csr_*_saturated``
 included, in slice 0
 range nesting, capacity block set and cleared,      cmg_cover_range         ``cov_range_*``
-FULL on arrival and in a wake pass
+FULL on arrival and in a wake pass, a held group
+removed by a PURGE
 AMO kind by size by wake mode, ECC bypass           cmg_cover_amo           ``cg_amo_kind``,
                                                                             ``cov_amo_bypass_corrected``
 waiter table full                                   cmg_cover_waiter        ``cov_waiter_table_full``
 barrier with one member                             cmg_cover_barrier       ``cov_barrier_one_member``
 ==================================================  ======================  ==============================
+
+A tile reset clears the tile's windows before its recovery sequence reaches
+the release step, so no window holds a range group there. The group held by
+the reset tile is removed at its home by the PURGE, which
+``cov_range_purge_held`` watches.
 
 An access in the first cycle after each reset is not a cover point, because
 it is a testbench event that the reset tests listed above make on purpose.

@@ -32,25 +32,28 @@ large  64     8x8    8       (1,1) (5,1) (3,2) (7,2) (0,5) (4,5) (2,6) (6,6)
 Three presets of ``cmg_cfg_t`` are defined in ``rtl/cmg_pkg.sv``, and only
 the first two are shipped. ``CmgCfgReduced`` has the mesh and slices of the
 small build with smaller home units, and serves unit layouts and formal
-proofs. The home-unit sizes are per slice, except that range entries and the
-held and open limits are per domain:
+proofs. The home-unit sizes are per slice, except that range entries, the
+held and open limits and the group slots are per range domain:
 
-=======  ==============  =========  =========  ===========  =======  ========  ==========  ==========
-preset   range entries   held       open       group slots  waiters  barriers  lock table  sync words
-=======  ==============  =========  =========  ===========  =======  ========  ==========  ==========
-small    64              32         32         32           256      64        256 x 4     2,048
-large    64              32         32         32           256      64        256 x 4     2,048
-reduced  16              8          8          8            32       16        16 x 2      256
-=======  ==============  =========  =========  ===========  =======  ========  ==========  ==========
+=======  =============  ==============  =========  =========  ===========  =======  ========  ==========  ==========
+preset   range domains  range entries   held       open       group slots  waiters  barriers  lock table  sync words
+=======  =============  ==============  =========  =========  ===========  =======  ========  ==========  ==========
+small    4              64              32         32         32           256      64        256 x 4     2,048
+large    4              64              32         32         32           256      64        256 x 4     2,048
+reduced  2              16              8          8          8            32       16        16 x 2      256
+=======  =============  ==============  =========  =========  ===========  =======  ========  ==========  ==========
 
 The address map keeps its strides at every preset: 4 domains, 64 barrier ids
-and 16 KiB of sync space per slice. A preset that implements fewer barriers
-or sync words ignores the index bits above its count, so barrier ids that
-differ only in those bits name one barrier, and sync addresses that differ
-only in those word-index bits name one word. At the reduced preset, barrier
-ids 64s + 3 and 64s + 19 are the same barrier, and sync bytes s * 16384 + 8
-and s * 16384 + 2056 are the same word. The shipped presets implement the
-full strides, so nothing aliases there.
+and 16 KiB of sync space per slice. A preset that implements fewer range
+domains, barriers or sync words ignores the index bits above its count, so
+domain ids, barrier ids and sync addresses that differ only in those bits
+name one domain, barrier or word. At the reduced preset, domains 4s + 2 and
+4s + 3 are the same range domain as 4s and 4s + 1, barrier ids 64s + 3 and
+64s + 19 are the same barrier, and sync bytes s * 16384 + 8 and
+s * 16384 + 2056 are the same word. Two aliased range domains share their
+entries, limits, group order and wake passes, so overlapping groups of
+different tiles in them exclude each other. The shipped presets implement
+the full strides, so nothing aliases there.
 
 Tile t is placed at node x = t mod mesh_x, y = t / mesh_x. Every node holds
 one tile, and the nodes listed above also hold a home slice. In the small

@@ -607,8 +607,12 @@ dropped and counted through ``err_drop_o``, never held.
 Range home
 ==========
 
-``cmg_range_home`` serves the four range domains of a slice (global domain
-d is local domain d mod 4). It has the common unit ports and no others, and
+``cmg_range_home`` serves the range domains of a slice, range_domains of
+them (4 in the shipped builds, 2 at the reduced preset). Global domain d is
+local domain d mod 4, and a build with fewer range domains selects the
+domain's state by the low bits of the local domain, so at the reduced
+preset local domains 2 and 3 share the state of domains 0 and 1. It has the
+common unit ports and no others, and
 it logs no errors, because the leases of held groups are timed in the tile
 agent. The waiting groups of each domain are ordered by ``cmg_range_groups``.
 
@@ -621,6 +625,7 @@ in flops. The sizes come from the configuration struct:
 ===================  ==============  ================  =========================
 field                small, large    reduced preset    meaning
 ===================  ==============  ================  =========================
+range_domains        4               2                 domains per slice
 range_entries        64              16                entries per domain
 range_held_limit     32              8                 held entries per domain
 range_open_limit     32              8                 collecting and waiting
@@ -630,7 +635,8 @@ range_slots          32              8                 group slots per domain
 
 An elaboration check requires range_entries to be at least the sum of the
 two limits, range_held_limit to be at least 8 (the largest group) and
-range_slots to be at least range_open_limit. The domain count stays 4.
+range_slots to be at least range_open_limit. A second elaboration check
+requires range_domains to be a power of two from 1 to 4.
 
 ==========  =====  ==========================================================
 field       bits   contents
@@ -762,7 +768,7 @@ PURGE
 -----
 
 PURGE is taken when the pipeline is empty and the answer queue has room.
-In one cycle it frees every entry of the tile in all four domains, removes
+In one cycle it frees every entry of the tile in every domain, removes
 its groups from the group tables and marks pass-pending every domain in
 which it removed a held or a waiting entry. A removed waiting group can be
 all that kept a younger group waiting, so it needs a pass just as a release

@@ -57,6 +57,7 @@ package cmg_pkg;
     int unsigned range_held_limit;
     int unsigned range_open_limit;
     int unsigned range_slots;
+    int unsigned range_domains;
     int unsigned waiter_entries;
     int unsigned barriers;
     int unsigned lock_sets;
@@ -76,6 +77,7 @@ package cmg_pkg;
       range_held_limit: 32,
       range_open_limit: 32,
       range_slots: 32,
+      range_domains: 4,
       waiter_entries: 256,
       barriers: 64,
       lock_sets: 256,
@@ -95,6 +97,7 @@ package cmg_pkg;
       range_held_limit: 32,
       range_open_limit: 32,
       range_slots: 32,
+      range_domains: 4,
       waiter_entries: 256,
       barriers: 64,
       lock_sets: 256,
@@ -115,6 +118,7 @@ package cmg_pkg;
       range_held_limit: 8,
       range_open_limit: 8,
       range_slots: 8,
+      range_domains: 2,
       waiter_entries: 32,
       barriers: 16,
       lock_sets: 16,

@@ -19,8 +19,10 @@ module cmg_range_home #(
 
   import cmg_pkg::*;
 
-  localparam int unsigned Domains = DomainsPerSlice;
-  localparam int unsigned DomW = $clog2(Domains);
+  // Fewer domains than DomainsPerSlice are selected by the low bits of the domain
+  // id, so the domains of a slice alias (at two, domain 2 shares domain 0's state).
+  localparam int unsigned Domains = Cfg.range_domains;
+  localparam int unsigned DomW = Domains > 1 ? $clog2(Domains) : 1;
   localparam int unsigned Entries = Cfg.range_entries;
   localparam int unsigned HeldLimit = Cfg.range_held_limit;
   localparam int unsigned OpenLimit = Cfg.range_open_limit;
@@ -203,7 +205,7 @@ module cmg_range_home #(
 
   always_comb begin
     arrival.mtype  = req_i.hdr.mtype;
-    arrival.domain = req_domain[DomW-1:0];
+    arrival.domain = Domains > 1 ? req_domain[DomW-1:0] : '0;
     arrival.tile   = req_i.hdr.src;
     arrival.tag    = req_i.hdr.tag;
     arrival.base   = req_base;
@@ -911,6 +913,11 @@ module cmg_range_home #(
   assign event_o = event_q;
 
   // assertions
+  if (Domains < 1 || Domains > DomainsPerSlice ||
+      (Domains & (Domains - 1)) != 0) begin : gen_domain_check
+    $fatal(1, "range_domains must be a power of two from 1 to %0d", DomainsPerSlice);
+  end
+
 `ifndef SYNTHESIS
   // every stored item finds a free entry, every waiting group a slot, and a
   // group of the largest size can be held

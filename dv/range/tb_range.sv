@@ -114,6 +114,14 @@ module tb_range #(
     longint seq;
   } purge_t;
 
+  // a build with fewer range domains than DomainsPerSlice keeps one state per
+  // low-bit value of the domain within its slice
+  function automatic int model_domain(int domain);
+    int local_domain;
+    local_domain = domain % DomainsPerSlice;
+    return domain - local_domain + local_domain % Cfg.range_domains;
+  endfunction
+
   mentry_t entries           [int] [$];
   mgroup_t waiting           [int] [$];
   bit      block             [int];
@@ -281,7 +289,7 @@ module tb_range #(
     range  = cmg_range_req_t'(flit.payload);
     tile   = int'(flit.hdr.src);
     tag    = int'(flit.hdr.tag);
-    domain = int'(range.domain);
+    domain = model_domain(int'(range.domain));
     request_seq++;
     if (!entries.exists(domain)) begin
       entries[domain] = {};
@@ -847,6 +855,37 @@ module tb_range #(
     end
   endtask
 
+  // the same bytes in every domain of the slice, which share state where the
+  // build has fewer range domains
+  task automatic test_alias();
+    bit shared_up;
+    bit shared_next;
+    shared_up   = model_domain(FirstDomain + 2) == model_domain(FirstDomain);
+    shared_next = model_domain(FirstDomain + 1) == model_domain(FirstDomain);
+    single_group(1, 0, FirstDomain, 'h100, 8);
+    drain();
+    expect_state(1, 0, WinHolding, "group in the first domain");
+    single_group(2, 0, FirstDomain + 2, 'h104, 4);
+    drain();
+    expect_state(2, 0, shared_up ? WinPending : WinHolding, "same bytes two domains up");
+    single_group(3, 0, FirstDomain + 1, 'h100, 8);
+    drain();
+    expect_state(3, 0, shared_next ? WinPending : WinHolding, "same bytes one domain up");
+    single_group(4, 0, FirstDomain + 3, 'h107, 1);
+    drain();
+    expect_state(4, 0, shared_up || shared_next ? WinPending : WinHolding,
+                 "same byte three domains up");
+    end_group(1, 0);
+    drain();
+    expect_state(2, 0, WinHolding, "two domains up after the end");
+    end_group(2, 0);
+    end_group(3, 0);
+    drain();
+    expect_state(4, 0, WinHolding, "three domains up after the ends");
+    end_group(4, 0);
+    drain();
+  endtask
+
   // a full domain that frees entries between the items of one group
   task automatic test_r3();
     int dom;
@@ -1176,7 +1215,7 @@ module tb_range #(
     drain();
   endtask
 
-  // random overlap traffic on two domains with nesting
+  // random overlap traffic on two or more domains with nesting
 
   function automatic longint random_size();
     int pick;
@@ -1253,9 +1292,10 @@ module tb_range #(
     end
   endfunction
 
-  task automatic random_traffic(int steps, int tiles, int windows, longint region, int end_percent);
+  task automatic random_traffic(int steps, int tiles, int windows, longint region, int end_percent,
+                                int domains = 2);
     for (int step = 0; step < steps; step++) begin
-      random_step(tiles, windows, 2, region, end_percent);
+      random_step(tiles, windows, domains, region, end_percent);
       while (send_queue.size() > 12) begin
         @(posedge clk);
       end
@@ -1266,9 +1306,9 @@ module tb_range #(
   endtask
 
   task automatic test_random(int steps, int tiles, int windows, longint region = 'h800,
-                             int end_percent = 50);
+                             int end_percent = 50, int domains = 2);
     gap_percent = 30;
-    random_traffic(steps, tiles, windows, region, end_percent);
+    random_traffic(steps, tiles, windows, region, end_percent, domains);
     random_wind_down(tiles);
     if (model_blocked * 10 < model_begun || model_wait_grants == 0) begin
       fail("random traffic met too little contention");
@@ -1398,6 +1438,8 @@ module tb_range #(
       "range_purge_wake_2": test_purge_wake(1'b1);
       "range_wake_latency": test_wake_latency();
       "range_random": test_random(4000, 6, 2);
+      "range_random_domains": test_random(3000, 6, 2, 'h800, 50, 4);
+      "range_alias": test_alias();
       "range_random_full": test_random(3000, 12, 3, 'h40000, 10);
       "range_reset": test_reset();
       "range_random_stall": begin

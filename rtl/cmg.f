@@ -27,6 +27,7 @@ rtl/cmg_waiter_first.sv
 rtl/cmg_waiter_answer.sv
 rtl/cmg_waiter.sv
 rtl/cmg_range_groups.sv
+rtl/cmg_range_answers.sv
 rtl/cmg_range_home.sv
 rtl/cmg_slice_local.sv
 rtl/cmg_slice_merge.sv

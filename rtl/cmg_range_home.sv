@@ -151,10 +151,6 @@ module cmg_range_home #(
     return value;
   endfunction
 
-  logic [TileIdW-1:0] home_tile;
-
-  assign home_tile = cmg_node_tile(Cfg, node_i);
-
   // entry storage, one bank per domain
   state_vec_t [Domains-1:0]             state_q;
   entry_vec_t [Domains-1:0]             visited_q;
@@ -837,64 +833,25 @@ module cmg_range_home #(
   end
 
   // answers
-  typedef struct packed {
-    logic      marker;
-    rsp_flit_t flit;
-  } out_entry_t;
-
-  cmg_rsp_t   answer_payload;
-  rsp_flit_t  answer_flit;
-  out_entry_t out_entry;
-  out_entry_t out_head;
-  logic       out_ready;
-  logic       out_valid;
-  logic       out_pop;
-
-  always_comb begin
-    answer_payload = '0;
-    answer_payload.status = answer_status;
-    answer_flit = '0;
-    answer_flit.hdr.mtype = MsgRangeRsp;
-    answer_flit.hdr.dst = cmg_tile_node(Cfg, dec_op_q.tile);
-    answer_flit.hdr.src = home_tile;
-    answer_flit.hdr.tag = dec_op_q.tag;
-    answer_flit.payload = answer_payload;
-    out_entry.marker = marker_push;
-    out_entry.flit = answer_flit;
-  end
-
-  cmg_fifo #(
-      .Depth (OutDepth),
-      .data_t(out_entry_t)
-  ) u_out_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (answer_push || marker_push),
-      .in_ready_o (out_ready),
-      .in_data_i  (out_entry),
-      .out_valid_o(out_valid),
-      .out_ready_i(out_pop),
-      .out_data_o (out_head),
-      .count_o    (out_count)
+  cmg_range_answers #(
+      .Cfg       (Cfg),
+      .rsp_flit_t(rsp_flit_t),
+      .Depth     (OutDepth)
+  ) u_answers (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .node_i         (node_i),
+      .answer_valid_i (answer_push),
+      .answer_status_i(answer_status),
+      .answer_tile_i  (dec_op_q.tile),
+      .answer_tag_i   (dec_op_q.tag),
+      .marker_valid_i (marker_push),
+      .count_o        (out_count),
+      .rsp_valid_o    (rsp_valid_o),
+      .rsp_ready_i    (rsp_ready_i),
+      .rsp_o          (rsp_o),
+      .purge_done_o   (purge_done_o)
   );
-
-  // purge markers leave without being sent
-  assign rsp_valid_o = out_valid && !out_head.marker;
-  assign rsp_o = out_head.flit;
-  assign out_pop = out_head.marker || rsp_ready_i;
-
-  logic purge_done_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      purge_done_q <= 1'b0;
-    end else begin
-      purge_done_q <= out_valid && out_head.marker;
-    end
-  end
-
-  assign purge_done_o = purge_done_q;
 
   // events
   cmg_slice_event_t event_q;
@@ -984,38 +941,8 @@ module cmg_range_home #(
   ))
   else $error("held request changed");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) answer_push || marker_push |-> out_ready)
-  else $error("answer queue overflow");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(answer_push && marker_push))
-  else $error("answer and purge marker in one cycle");
-
   assert property (@(posedge clk_i) disable iff (!rst_ni) marker_push |-> pipe_empty)
   else $error("purge marker queued ahead of an answer still in the pipeline");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(
-      rsp_o
-  ))
-  else $error("answer changed while waiting");
-
-  logic [3:0] purges_open_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      purges_open_q <= '0;
-    end else begin
-      purges_open_q <= purges_open_q + 4'(marker_push) - 4'(purge_done_o);
-    end
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) purge_done_o |-> purges_open_q != '0)
-  else $error("purge done without a purge");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) purge_done_o |-> $past(
-      out_valid && out_head.marker
-  ))
-  else $error("purge done before its marker left the answer queue");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) item_store |-> $onehot(free_onehot))
   else $error("no free entry below the waiting limit");

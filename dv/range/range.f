@@ -1,5 +1,6 @@
 rtl/cmg_pkg.sv
 rtl/cmg_fifo.sv
 rtl/cmg_range_groups.sv
+rtl/cmg_range_answers.sv
 rtl/cmg_range_home.sv
 dv/range/tb_range.sv

@@ -610,11 +610,12 @@ Range home
 ``cmg_range_home`` serves the range domains of a slice, range_domains of
 them (4 in the shipped builds, 2 at the reduced preset). Global domain d is
 local domain d mod 4, and a build with fewer range domains selects the
-domain's state by the low bits of the local domain, so at the reduced
-preset local domains 2 and 3 share the state of domains 0 and 1. It has the
-common unit ports and no others, and
-it logs no errors, because the leases of held groups are timed in the tile
-agent. The waiting groups of each domain are ordered by ``cmg_range_groups``.
+domain's state by the low bits of the local domain, so at the reduced preset
+local domains 2 and 3 share the state of domains 0 and 1. It has the common
+unit ports and no others, and it logs no errors, because the leases of held
+groups are timed in the tile agent. The waiting groups of each domain are
+ordered by ``cmg_range_groups``, and the answers and purge markers leave
+through the 4-entry queue of ``cmg_range_answers``.
 
 Storage
 -------

@@ -42,6 +42,9 @@
   int unsigned range_barriers = NumBarriers;
   int unsigned range_ids = NumWinIds;
 
+  // domain named by the window's RANGE_ADD, before a preset with fewer domain banks folds it
+  logic [DomainW-1:0] range_named_domain[NumTiles][NumWindows];
+
   // +range_unbuilt keeps the release without range home and barrier unit
   bit range_built = 1'b1;
   bit range_trace = 1'b0;
@@ -438,6 +441,13 @@
     end
   endfunction
 
+  // domain whose state the home keeps for a named domain; with fewer banks than domains per
+  // slice, the named domains of a slice share banks by their low bits
+  function automatic int unsigned range_bank(logic [DomainW-1:0] domain);
+    int unsigned local_domain = domain % DomainsPerSlice;
+    return domain - local_domain + local_domain % Cfg.range_domains;
+  endfunction
+
   // launches
 
   // launch of RANGE_ADD, RANGE_BEGIN or BARRIER
@@ -462,7 +472,7 @@
             domain >= DomainsPerSlice * NumSlices;
         item = '{base: {1'b0, data[RangeAddrW-1:0]}, last: last};
         if (now.state == WinCollect) begin
-          if (misuse || domain != now.domain || now.items == MaxRangeItems) begin
+          if (misuse || domain != range_named_domain[t][w] || now.items == MaxRangeItems) begin
             // BEGIN with count 0 frees the items sent so far
             win[t][w].state = WinPending;
             win[t][w].op = OpFinal;
@@ -481,12 +491,13 @@
         end else begin
           win[t][w].state = WinCollect;
           win[t][w].items = 1;
-          win[t][w].domain = domain;
+          win[t][w].domain = range_bank(domain);
+          range_named_domain[t][w] = domain;
           if (range_built) begin
             range_items[t][w].delete();
             range_first_add[t][w] = cycle;
             if (home_state[id] != HomeNone) home_drop(id);
-            range_item(t, w, domain, item);
+            range_item(t, w, range_bank(domain), item);
           end
         end
       end

@@ -3,3 +3,4 @@ rtl/cmg_fifo.sv
 rtl/cmg_range_groups.sv
 rtl/cmg_range_home.sv
 dv/range/tb_range.sv
+dv/range/cmg_range_home_props.sv

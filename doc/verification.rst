@@ -306,11 +306,12 @@ pass fails the target: a counterexample, an induction that does not close
 immediate assertions and one-expression ``assert property`` only, so every
 property is written twice. The harness under ``dv/formal/<area>/``
 instantiates the unit at ``CmgCfgReduced``, adds the shadow state the
-property needs and states it as immediate assertions. For the router and the
-queue-lock home, a bind module (``cmg_<unit>_props``) states the same
-properties as concurrent SVA and is compiled into the unit's Verilator bench
-through its file list, so they also run at the full sizes. The AMO unit has no
-bind module yet, and its bench checks results against its own model.
+property needs and states it as immediate assertions. For the router, the
+queue-lock home and the range home, a bind module (``cmg_<unit>_props``)
+states the same properties as concurrent SVA and is compiled into the unit's
+Verilator bench through its file list, so they also run at the full sizes.
+The AMO unit has no bind module yet, and its bench checks results against its
+own model.
 
 Harnesses build their requests from a few free fields and constants, so that
 the unused bits of every register fold away, and they restrict addresses to a
@@ -395,6 +396,29 @@ stand-in stores row 0 alone and asserts that every read addresses row 0.
        overlap the bytes written, and no listed waiter of that word with
        overlapping lanes was recorded before it.
      - bounded, 12 cycles
+   * - range_overlap
+     - cmg_range_home (16 entries, held and open limits 8 per domain), local
+       domains 0 and 1, tiles 0 and 1 with two windows each, bases 0 to 3,
+       sizes 1 to 4
+     - No two held entries of different tiles overlap. Entries of one tile
+       may overlap, because the interface lets a tile nest a group inside a
+       range it holds and entries of one tile never conflict.
+     - bounded, 15 cycles
+   * - range_group
+     - cmg_range_home, as for range_overlap
+     - All entries of a window are in one state (collecting, waiting or
+       held), so a group is decided, granted and released whole.
+     - bounded, 13 cycles
+   * - range_order
+     - cmg_range_home, as for range_overlap
+     - No group is granted while a group of its domain that was decided to
+       wait before it still waits and was compatible in the cycle before the
+       grant.
+     - bounded, 14 cycles
+   * - range_cover
+     - cmg_range_home, as for range_overlap
+     - Cover points of the three range proofs, listed below.
+     - cover, 16 cycles
 
 The router is proved in parts, because a bounded whole-router check that
 tracked one tagged flit from an input to an output stalled at 7 cycles.
@@ -442,15 +466,64 @@ cycles from the sweep's end are enough for three same-word AMOs two cycles
 apart to be answered through the bypass and for a memory read to follow an
 injected write. No cover point checks that these cases are reached.
 
+The range-home harness resets the unit in its first cycle and drives it as
+the agents of two tiles with two windows each would. A window sends items
+only while idle or collecting, at most 8 and all in the domain of its first
+item, a BEGIN with its item count or 0 only while collecting, and an END
+only while holding. An OK answer makes a pending window holding and FULL
+makes it idle. After a PURGE the tile's windows are idle and the tile sends
+nothing until purge_done_o, so that no answer from before the PURGE reaches
+a new group. Requests are offered only while req_ready_o is high. Registers
+without a reset start at zero (``setundef -zero -init``), which removes
+about 8,600 free initial bits from the problem. Their random start values
+are left to the bench.
+
+The properties read the unit's entry table (state, tile, tag, base and last
+of every entry) and nothing else. The age of a waiting group is the cycle in
+which its entries change from collecting to waiting, which is its BEGIN
+decision, and a group decided in the current cycle is younger than every
+waiting group. An item of a waiting group conflicts with an entry of another
+tile that overlaps it and is held or belongs to an older waiting group,
+unless it lies inside a range that its own tile holds, and a group is
+compatible when none of its items conflicts, as the interface specification
+defines it. Every entry in use is asserted to have its base below 4 and its
+last byte below 8, so that the properties compare the low 4 address bits.
+
+The three range proofs are bounded, because no induction invariants were
+written for the pipeline, the group table and the pass sequencer, and
+depth 14 took four times as long as depth 13 for range_group. Each depth is
+the largest at which the solver finishes within about 90 seconds on a loaded
+machine, and reading and mapping the design takes another 2 to 4 minutes.
+Within range_cover's 16 cycles a group of two items is granted (first at
+cycle 10), an item that overlaps a held entry of another tile is made to
+wait (cycle 10), and a new group is granted while an older group that
+overlaps held bytes waits (cycle 13). A wake pass needs about 20 cycles
+after the reset (a grant, a group that waits, then an END or a PURGE), and
+a capacity refusal needs at least 9 items, so no grant in a pass and no
+capacity block are reached within the bounds. A fourth cover point, a
+younger group waiting behind an older compatible one, is compiled only with
+``BLOCK_COVER`` and is not run by make formal.
+
+The pass and the capacity block are therefore checked in simulation only.
+The bind module ``cmg_range_home_props`` states the three properties as
+concurrent SVA on every domain and is compiled into both builds of the range
+bench, whose 26 tests pass with it. On a copy of the unit whose fit test
+ignores the capacity block, its oldest-first assertion failed in
+range_random_stall at the reduced preset. The oldest-first property does not
+cover the FULL row of the capacity block: when a compatible group is
+answered FULL for lack of room, no group is left waiting, so a younger group
+granted later in the same pass is not flagged. The bench's model of held and
+waiting groups predicts every answer, and that case with it.
+
 The following properties of the plan are not proved, because no harness was
 finished for them in this release. Simulation covers them:
 
 * cmg_waiter: every recorded WAIT answered at least once, which no bounded
   proof can show, and wake-one order beyond 12 cycles (waiter bench,
   top_wait_wake).
-* cmg_range_home: no overlap between held entries of different tiles,
-  all-or-nothing group grants, and no waiting group granted while an older
-  compatible group of its domain waits (range bench, reference model).
+* cmg_range_home: the three range properties beyond the bounds above, grants
+  in a wake pass and the capacity block (range bench with
+  ``cmg_range_home_props``, reference model).
 =======
 Coverage
 ========

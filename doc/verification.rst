@@ -494,14 +494,19 @@ written for the pipeline, the group table and the pass sequencer, and
 depth 14 took four times as long as depth 13 for range_group. Each depth is
 the largest at which the solver finishes within about 90 seconds on a loaded
 machine, and reading and mapping the design takes another 2 to 4 minutes.
-Within range_cover's 16 cycles a group of two items is granted (first at
-cycle 10), an item that overlaps a held entry of another tile is made to
-wait (cycle 10), and a new group is granted while an older group that
-overlaps held bytes waits (cycle 13). A wake pass needs about 20 cycles
-after the reset (a grant, a group that waits, then an END or a PURGE), and
-a capacity refusal needs at least 9 items, so no grant in a pass and no
-capacity block are reached within the bounds. A fourth cover point, a
-younger group waiting behind an older compatible one, is compiled only with
+Counting the reset cycle as step 0, range_cover reaches a grant of a
+two-item group at step 10, an item made to wait because it overlaps a held
+entry of another tile at step 10, and a new group granted while an older
+group that overlaps held bytes waits at step 12. With the held-entry term
+removed from the conflict test in a copy of the unit, range_overlap failed
+at step 10. A wake pass needs about 20 cycles after the reset (a grant, a
+group that waits, then an END or a PURGE), and a capacity refusal needs at
+least 9 items, so no grant in a pass and no capacity block are reached
+within the bounds. A compatible group waits only after a capacity refusal,
+and a waiting group becomes compatible only through a release or a PURGE, so
+within its bound range_order can only find a compatible group that was
+wrongly made to wait and then passed. A fourth cover point, a younger group
+waiting behind an older compatible one, is compiled only with
 ``BLOCK_COVER`` and is not run by make formal.
 
 The pass and the capacity block are therefore checked in simulation only.
@@ -510,7 +515,7 @@ concurrent SVA on every domain and is compiled into both builds of the range
 bench, whose 26 tests pass with it. On a copy of the unit whose fit test
 ignores the capacity block, its oldest-first assertion failed in
 range_random_stall at the reduced preset. The oldest-first property does not
-cover the FULL row of the capacity block: when a compatible group is
+cover the FULL row of the capacity block. When a compatible group is
 answered FULL for lack of room, no group is left waiting, so a younger group
 granted later in the same pass is not flagged. The bench's model of held and
 waiting groups predicts every answer, and that case with it.

@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 13
+depth 14
 
 [engines]
 abc bmc3

@@ -403,18 +403,18 @@ stand-in stores row 0 alone and asserts that every read addresses row 0.
      - No two held entries of different tiles overlap. Entries of one tile
        may overlap, because the interface lets a tile nest a group inside a
        range it holds and entries of one tile never conflict.
-     - bounded, 15 cycles
+     - bounded, 16 cycles
    * - range_group
      - cmg_range_home, as for range_overlap
      - All entries of a window are in one state (collecting, waiting or
        held), so a group is decided, granted and released whole.
-     - bounded, 13 cycles
+     - bounded, 14 cycles
    * - range_order
      - cmg_range_home, as for range_overlap
      - No group is granted while a group of its domain that was decided to
        wait before it still waits and was compatible in the cycle before the
        grant.
-     - bounded, 14 cycles
+     - bounded, 15 cycles
    * - range_cover
      - cmg_range_home, as for range_overlap
      - Cover points of the three range proofs, listed below.
@@ -490,24 +490,26 @@ defines it. Every entry in use is asserted to have its base below 4 and its
 last byte below 8, so that the properties compare the low 4 address bits.
 
 The three range proofs are bounded, because no induction invariants were
-written for the pipeline, the group table and the pass sequencer, and
-depth 14 took four times as long as depth 13 for range_group. Each depth is
-the largest at which the solver finishes within about 90 seconds on a loaded
-machine, and reading and mapping the design takes another 2 to 4 minutes.
-Counting the reset cycle as step 0, range_cover reaches a grant of a
-two-item group at step 10, an item made to wait because it overlaps a held
-entry of another tile at step 10, and a new group granted while an older
-group that overlaps held bytes waits at step 12. With the held-entry term
-removed from the conflict test in a copy of the unit, range_overlap failed
-at step 10. A wake pass needs about 20 cycles after the reset (a grant, a
-group that waits, then an END or a PURGE), and a capacity refusal needs at
-least 9 items, so no grant in a pass and no capacity block are reached
-within the bounds. A compatible group waits only after a capacity refusal,
-and a waiting group becomes compatible only through a release or a PURGE, so
-within its bound range_order can only find a compatible group that was
-wrongly made to wait and then passed. A fourth cover point, a younger group
-waiting behind an older compatible one, is compiled only with
-``BLOCK_COVER`` and is not run by make formal.
+written for the pipeline, the group table and the pass sequencer. Each depth
+is the largest at which the proof stays under about 4 minutes in make formal
+on a loaded machine (132, 95 and 234 seconds for range_overlap, range_group
+and range_order), since each further cycle multiplied the solver time by
+about three. Reading and mapping the design takes 1 to 2 minutes of that.
+Counting the reset cycle as step 0, range_cover reaches a grant of a two-item
+group at step 10, an item made to wait because it overlaps a held entry of
+another tile at step 10, and a new group granted while an older group that
+overlaps held bytes waits at step 12. With the held-entry term removed from
+the conflict test in a copy of the unit, range_overlap failed at step 10. By
+the pipeline's timing, a grant in a wake pass needs about 20 cycles after the
+reset (a grant, a group that waits, then an END or a PURGE), and a capacity
+refusal needs at least 9 items, so no grant in a pass and no capacity block
+can be reached within the bounds. This is an estimate, not a result of a
+cover run. A compatible group waits only after a capacity refusal, and a
+waiting group becomes compatible only through a release or a PURGE, so within
+its bound range_order can only find a compatible group that was wrongly made
+to wait and then passed. A fourth cover point, a younger group waiting behind
+an older compatible one, is compiled only with ``BLOCK_COVER`` and is not run
+by make formal.
 
 The pass and the capacity block are therefore checked in simulation only.
 The bind module ``cmg_range_home_props`` states the three properties as

@@ -522,7 +522,7 @@ last byte below 8, so that the properties compare the low 4 address bits.
 The three range proofs are bounded, because no induction invariants were
 written for the pipeline, the group table and the pass sequencer. Each depth
 is the largest at which the proof stays under about 4 minutes in make formal
-on a loaded machine (156, 102 and 195 seconds for range_overlap, range_group
+on a loaded machine (126, 92 and 175 seconds for range_overlap, range_group
 and range_order), since each further cycle multiplied the solver time by
 about three. Reading and mapping the design takes 1 to 2 minutes of that.
 Counting the reset cycle as step 0, range_cover reaches a grant of a two-item

@@ -4,3 +4,4 @@ rtl/cmg_range_groups.sv
 rtl/cmg_range_answers.sv
 rtl/cmg_range_home.sv
 dv/range/tb_range.sv
+dv/range/cmg_range_home_props.sv

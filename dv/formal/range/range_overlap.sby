@@ -6,7 +6,7 @@ depth 16
 abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -D HELD_OVERLAP --top range_formal cmg_pkg.sv cmg_fifo.sv cmg_range_groups.sv cmg_range_home.sv range_formal.sv
+read_slang -D SYNTHESIS -D HELD_OVERLAP --top range_formal cmg_pkg.sv cmg_fifo.sv cmg_range_groups.sv cmg_range_answers.sv cmg_range_home.sv range_formal.sv
 prep -flatten -top range_formal
 memory_map
 setundef -zero -init
@@ -16,5 +16,6 @@ opt
 rtl/cmg_pkg.sv
 rtl/cmg_fifo.sv
 rtl/cmg_range_groups.sv
+rtl/cmg_range_answers.sv
 rtl/cmg_range_home.sv
 dv/formal/range/range_formal.sv

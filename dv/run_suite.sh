@@ -24,19 +24,30 @@ run_one() {
     rm -f "$build/coverage/$name.dat"
     coverage=("+verilator+coverage+file+$build/coverage/$name.dat")
   fi
+  local start=$SECONDS
   timeout 1800 "$exe" "$@" "${coverage[@]}" > "$log" 2>&1
   local rc=$?
+  local seconds=$((SECONDS - start))
   if [ $rc -eq 0 ] && [ "$(grep -v '^- ' "$log" | grep -c '^TEST PASSED')" -ge 1 ] \
     && ! grep -q 'TEST FAILED' "$log"; then
-    echo "PASS $name"
+    echo "PASS $name ($seconds s)"
   else
-    echo "FAIL $name (exit $rc)"
+    echo "FAIL $name (exit $rc, $seconds s)"
   fi
 }
 export -f run_one
 export build logs COVERAGE
 
-lines=$(cat "$@" | sed -e 's/#.*//' | awk 'NF')
+# Runs are started longest first, so that a long top-level run does not start last
+# and keep one job busy after the others are done. A run's length is taken as the
+# size of its binary, times its +max_cycles over the default of 200000.
+lines=$(cat "$@" | sed -e 's/#.*//' | awk 'NF' | while read -r name bin args; do
+  exe=$(ls "$build/$bin"/V* 2>/dev/null | grep -v '\.' | head -1)
+  size=0
+  [ -n "$exe" ] && size=$(stat -c %s "$exe")
+  cycles=$(sed -n -e 's/.*+max_cycles=\([0-9]*\).*/\1/p' <<< "$args")
+  echo "$(( size / 1000 * ${cycles:-200000} / 200000 )) $name $bin $args"
+done | sort -s -k1,1nr | cut -d' ' -f2-)
 results=$(printf '%s\n' "$lines" | xargs -P "$jobs" -I{} bash -c 'run_one {}')
 printf '%s\n' "$results" | sort
 

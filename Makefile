@@ -13,6 +13,10 @@ YOSYS ?= yosys
 # refused (IMPURE), since the tasks read module variables.
 # Loops over the 64 range entries of a domain are kept as loops, because unrolled
 # they make a 57 MB C++ file per slice that gcc needs over 10 minutes for.
+# Verilator emits the logic of every instance as functions of its own, inlined or not,
+# so the top-level C++ holds one copy of the tile agent and router per tile and one of
+# the slice per slice. Hierarchical verilation, which would share one copy, stops with
+# an internal error on the tile agent's type parameters, and the NI and slice have them too.
 SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
             --x-assign unique --x-initial unique -O2 --build-jobs 2 --unroll-count 8 \
             -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"

@@ -195,7 +195,14 @@ module cmg_csr #(
 
   always_ff @(posedge clk_i) begin
     if (setup) begin
-      rdata_q  <= apb_req_i.pwrite || !readable || !defined ? '0 : read_data;
+      rdata_q <= apb_req_i.pwrite || !readable || !defined ? '0 : read_data;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slverr_q <= 1'b0;
+    end else if (setup) begin
       slverr_q <= !defined || (apb_req_i.pwrite && !writable);
     end
   end

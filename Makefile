@@ -104,6 +104,12 @@ SYNTH_TOP ?= cmg_large
 synth:
 	bash syn/synth.sh $(SYNTH_TOP) $(BUILD)/synth
 
+# outside CI: the gate-level test of dv/gate in Icarus on the netlists that make synth
+# left for cmg_small
+.PHONY: gate
+gate:
+	bash dv/gate/run.sh $(BUILD)/synth/cmg_small
+
 # outside CI: stock ASAP7 layout of the distinct units of the small build, one after
 # another, each in $(BUILD)/pnr/<unit>. A unit past 40,000 cells goes at the reduced
 # preset or as its submodules.

@@ -1,0 +1,697 @@
+`timescale 1ns / 1ps
+
+// The ports are flat vectors, as the synthesized cmg_small has them: element t of
+// an unpacked port array sits at bits [t * W +: W], and the struct fields follow the
+// package's order, first field highest.
+module tb_gate;
+
+  localparam int NumTiles = 16;
+  localparam int MaxCycles = 20000;
+  localparam int ResetCycles = 16;
+  localparam int Period = 10;
+
+  // package structs, bit for bit
+  typedef struct packed {
+    logic [7:0]  id;
+    logic [31:0] addr;
+    logic [7:0]  len;
+    logic [2:0]  size;
+    logic [1:0]  burst;
+    logic        lock;
+    logic [3:0]  cache;
+    logic [2:0]  prot;
+    logic [3:0]  qos;
+    logic [3:0]  region;
+  } axi_ax_t;
+
+  typedef struct packed {
+    logic [63:0] data;
+    logic [7:0]  strb;
+    logic        last;
+  } axi_w_t;
+
+  typedef struct packed {
+    logic [7:0] id;
+    logic [1:0] resp;
+  } axi_b_t;
+
+  typedef struct packed {
+    logic [7:0]  id;
+    logic [63:0] data;
+    logic [1:0]  resp;
+    logic        last;
+  } axi_r_t;
+
+  typedef struct packed {
+    axi_ax_t aw;
+    logic    aw_valid;
+    axi_w_t  w;
+    logic    w_valid;
+    logic    b_ready;
+    axi_ax_t ar;
+    logic    ar_valid;
+    logic    r_ready;
+  } axi_req_t;
+
+  typedef struct packed {
+    logic   aw_ready;
+    logic   w_ready;
+    axi_b_t b;
+    logic   b_valid;
+    logic   ar_ready;
+    axi_r_t r;
+    logic   r_valid;
+  } axi_rsp_t;
+
+  typedef struct packed {
+    logic [11:0] paddr;
+    logic [2:0]  pprot;
+    logic        psel;
+    logic        penable;
+    logic        pwrite;
+    logic [31:0] pwdata;
+    logic [3:0]  pstrb;
+  } apb_req_t;
+
+  typedef struct packed {
+    logic        pready;
+    logic [31:0] prdata;
+    logic        pslverr;
+  } apb_rsp_t;
+
+  // command page
+  localparam logic [11:0] WinArg0 = 12'h000;
+  localparam logic [11:0] WinLockAcq = 12'h010;
+  localparam logic [11:0] WinLockRel = 12'h018;
+  localparam logic [11:0] WinAmo = 12'h020;
+  localparam logic [11:0] WinBarrier = 12'h048;
+  localparam logic [11:0] WinStatus = 12'h050;
+  localparam logic [11:0] WinResult = 12'h058;
+  localparam logic [11:0] WinWait = 12'h060;
+  localparam logic [11:0] PageTileInfo = 12'h810;
+
+  localparam logic [3:0] StIdle = 4'd0;
+  localparam logic [3:0] StPending = 4'd1;
+  localparam logic [3:0] StOk = 4'd2;
+  localparam logic [63:0] StatusHold = 64'h20;
+
+  localparam logic [3:0] AmoLoad = 4'd0;
+  localparam logic [3:0] AmoAdd = 4'd2;
+
+  localparam logic [1:0] RespOkay = 2'b00;
+
+  // APB registers
+  localparam logic [11:0] CsrId = 12'h000;
+  localparam logic [11:0] CsrBuild = 12'h008;
+  localparam logic [11:0] CsrInitStatus = 12'h00C;
+  localparam logic [11:0] CsrSliceBase = 12'h100;
+  localparam logic [11:0] CntAcq = 12'h00;
+  localparam logic [11:0] CntAmo = 12'h0C;
+  localparam logic [11:0] CntBarrier = 12'h14;
+
+  // test objects
+  localparam int TileA = 0;
+  localparam int TileB = 15;
+  localparam logic [39:0] LockAddr = 40'h1040;
+  localparam int LockSlice = 0;
+  localparam logic [16:0] SyncAddr = 17'h04010;
+  localparam int SyncSlice = 1;
+  localparam logic [8:0] BarrierId = 9'd70;
+  localparam int BarrierSlice = 1;
+
+  logic clk;
+  logic rst_n;
+  logic [NumTiles-1:0] tile_rst_n;
+  axi_req_t [NumTiles-1:0] axi_req;
+  axi_rsp_t [NumTiles-1:0] axi_rsp;
+  axi_ax_t aw[NumTiles];
+  logic aw_valid[NumTiles];
+  axi_w_t wbeat[NumTiles];
+  logic w_valid[NumTiles];
+  axi_ax_t ar[NumTiles];
+  logic ar_valid[NumTiles];
+  logic aw_ready[NumTiles];
+  logic w_ready[NumTiles];
+  logic b_valid[NumTiles];
+  logic [7:0] b_id[NumTiles];
+  logic [1:0] b_resp[NumTiles];
+  logic ar_ready[NumTiles];
+  logic r_valid[NumTiles];
+  logic [7:0] r_id[NumTiles];
+  logic [63:0] r_data[NumTiles];
+  logic [1:0] r_resp[NumTiles];
+  logic r_last[NumTiles];
+  logic [NumTiles-1:0] wait_req;
+  logic [NumTiles-1:0] wait_ack;
+  logic [NumTiles-1:0] wake;
+  logic [NumTiles-1:0] irq;
+  apb_req_t apb_req;
+  apb_rsp_t apb_rsp;
+
+  integer cycle;
+  integer errors;
+  logic reset_done;
+
+  cmg_small u_dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .tile_rst_ni(tile_rst_n),
+      .axi_req_i(axi_req),
+      .axi_rsp_o(axi_rsp),
+      .wait_req_o(wait_req),
+      .wait_ack_i(wait_ack),
+      .wake_o(wake),
+      .irq_o(irq),
+      .apb_req_i(apb_req),
+      .apb_rsp_o(apb_rsp)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #(Period / 2) clk = ~clk;
+  end
+
+  // watchdog
+  initial cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= MaxCycles) begin
+      $display("FAIL: watchdog, no end after %0d cycles", MaxCycles);
+      $fatal(1);
+    end
+  end
+
+  // known control outputs
+
+  task automatic check_controls(input integer stage, output integer unknown);
+    integer t;
+    begin
+      unknown = 0;
+      for (t = 0; t < NumTiles; t = t + 1) begin
+        if (((^{aw_ready[t], w_ready[t], b_valid[t],
+                        ar_ready[t], r_valid[t], wait_req[t], wake[t], irq[t]}) === 1'bx)) begin
+          $display("ERROR [cycle %0d] tile %0d control output unknown %0s: awready %b wready %b bvalid %b arready %b rvalid %b wait_req %b wake %b irq %b",
+                   cycle, t, stage == 0 ? "in reset" : "after reset", aw_ready[t],
+                   w_ready[t], b_valid[t], ar_ready[t],
+                   r_valid[t], wait_req[t], wake[t], irq[t]);
+          unknown = unknown + 1;
+        end
+        if (b_valid[t] === 1'b1 && ((^{b_id[t], b_resp[t]}) === 1'bx)) begin
+          $display("ERROR [cycle %0d] tile %0d B id or resp unknown", cycle, t);
+          unknown = unknown + 1;
+        end
+        if (r_valid[t] === 1'b1 && ((^{r_id[t], r_resp[t],
+                                                       r_last[t]}) === 1'bx)) begin
+          $display("ERROR [cycle %0d] tile %0d R id, resp or last unknown", cycle, t);
+          unknown = unknown + 1;
+        end
+      end
+      if (((^{apb_rsp.pready, apb_rsp.pslverr}) === 1'bx)) begin
+        $display("ERROR [cycle %0d] APB pready %b pslverr %b unknown", cycle, apb_rsp.pready,
+                 apb_rsp.pslverr);
+        unknown = unknown + 1;
+      end
+    end
+  endtask
+
+  // every output that the specification holds low while rst_ni is low
+  task automatic check_low_in_reset;
+    integer t;
+    begin
+      for (t = 0; t < NumTiles; t = t + 1) begin
+        if ({aw_ready[t], w_ready[t], b_valid[t], ar_ready[t],
+             r_valid[t], wait_req[t], wake[t], irq[t]} !== 8'b0) begin
+          $display("ERROR [cycle %0d] tile %0d output not low in reset", cycle, t);
+          errors = errors + 1;
+        end
+      end
+      if (apb_rsp.pready !== 1'b0) begin
+        $display("ERROR [cycle %0d] APB pready %b in reset", cycle, apb_rsp.pready);
+        errors = errors + 1;
+      end
+    end
+  endtask
+
+  // Inputs change at the falling edge and outputs are looked at 2 ns later, so what
+  // is seen there is what the next rising edge samples.
+  integer unknown_total;
+  integer unknown_now;
+  always @(negedge clk) begin
+    #2;
+    if (reset_done === 1'b1) begin
+      check_controls(1, unknown_now);
+      if (unknown_now != 0) begin
+        unknown_total = unknown_total + unknown_now;
+        errors = errors + unknown_now;
+      end
+    end
+  end
+
+  // clock controllers
+
+  localparam logic [1:0] CtrlRunning = 2'd0;
+  localparam logic [1:0] CtrlAcked = 2'd1;
+  localparam logic [1:0] CtrlStopped = 2'd2;
+  localparam logic [1:0] CtrlRestarted = 2'd3;
+
+  logic [1:0] ctrl_state[NumTiles];
+  logic [NumTiles-1:0] frozen;
+  integer gate_stops[NumTiles];
+  integer wake_rises[NumTiles];
+
+  genvar g;
+  for (g = 0; g < NumTiles; g = g + 1) begin : g_ctrl
+    logic wake_last;
+    always @(negedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ctrl_state[g] <= CtrlRunning;
+        wait_ack[g] <= 1'b0;
+        frozen[g] <= 1'b0;
+        wake_last <= 1'b0;
+        gate_stops[g] <= 0;
+        wake_rises[g] <= 0;
+      end else begin
+        wake_last <= wake[g];
+        if (wake[g] === 1'b1 && wake_last !== 1'b1) wake_rises[g] <= wake_rises[g] + 1;
+        case (ctrl_state[g])
+          CtrlRunning: begin
+            if (wait_req[g] === 1'b1) begin
+              wait_ack[g] <= 1'b1;
+              ctrl_state[g] <= CtrlAcked;
+            end
+          end
+          CtrlAcked: begin
+            if (wake[g] === 1'b1 || wait_req[g] !== 1'b1) begin
+              ctrl_state[g] <= CtrlRestarted;
+            end else begin
+              frozen[g] <= 1'b1;
+              gate_stops[g] <= gate_stops[g] + 1;
+              ctrl_state[g] <= CtrlStopped;
+            end
+          end
+          CtrlStopped: begin
+            if (wake[g] === 1'b1 || wait_req[g] !== 1'b1) begin
+              frozen[g] <= 1'b0;
+              ctrl_state[g] <= CtrlRestarted;
+            end
+          end
+          default: begin
+            wait_ack[g] <= 1'b0;
+            ctrl_state[g] <= CtrlRunning;
+          end
+        endcase
+      end
+    end
+
+    // a stopped core takes no response
+    assign axi_req[g] = {aw[g], aw_valid[g], wbeat[g], w_valid[g], !frozen[g], ar[g], ar_valid[g],
+                         !frozen[g]};
+
+    axi_rsp_t rsp;
+    assign rsp = axi_rsp[g];
+    assign aw_ready[g] = rsp.aw_ready;
+    assign w_ready[g] = rsp.w_ready;
+    assign b_valid[g] = rsp.b_valid;
+    assign b_id[g] = rsp.b.id;
+    assign b_resp[g] = rsp.b.resp;
+    assign ar_ready[g] = rsp.ar_ready;
+    assign r_valid[g] = rsp.r_valid;
+    assign r_id[g] = rsp.r.id;
+    assign r_data[g] = rsp.r.data;
+    assign r_resp[g] = rsp.r.resp;
+    assign r_last[g] = rsp.r.last;
+
+    // no transfer while the core clock is stopped
+    always @(negedge clk) begin
+      #2;
+      if (frozen[g] === 1'b1 && (aw_valid[g] && aw_ready[g] ||
+                                 w_valid[g] && w_ready[g] ||
+                                 ar_valid[g] && ar_ready[g] ||
+                                 b_valid[g] || r_valid[g])) begin
+        $display("ERROR [cycle %0d] tile %0d handshake offered while its clock is stopped", cycle,
+                 g);
+        errors = errors + 1;
+      end
+    end
+  end
+
+  // AXI tasks, one transfer of one 64-bit beat, ID = tile
+
+  task automatic axi_write(input integer t, input logic [11:0] offset, input logic [63:0] data,
+                           output logic [1:0] resp);
+    axi_ax_t ax;
+    axi_w_t beat;
+    logic aw_done;
+    logic w_done;
+    logic aw_now;
+    logic w_now;
+    logic b_now;
+    integer start;
+    begin
+      @(negedge clk);
+      start = cycle;
+      ax = '0;
+      ax.id = t[7:0];
+      ax.addr = {20'h0, offset};
+      ax.size = 3'd3;
+      ax.burst = 2'b01;
+      aw[t] = ax;
+      aw_valid[t] = 1'b1;
+      beat.data = data;
+      beat.strb = 8'hFF;
+      beat.last = 1'b1;
+      wbeat[t] = beat;
+      w_valid[t] = 1'b1;
+      aw_done = 1'b0;
+      w_done = 1'b0;
+      while (!(aw_done && w_done)) begin
+        #2;
+        aw_now = aw_valid[t] && aw_ready[t] === 1'b1;
+        w_now = w_valid[t] && w_ready[t] === 1'b1;
+        @(negedge clk);
+        if (aw_now) begin
+          aw_valid[t] = 1'b0;
+          aw_done = 1'b1;
+        end
+        if (w_now) begin
+          w_valid[t] = 1'b0;
+          w_done = 1'b1;
+        end
+      end
+      b_now = 1'b0;
+      while (!b_now) begin
+        #2;
+        b_now = b_valid[t] === 1'b1 && !frozen[t];
+        if (b_now) begin
+          resp = b_resp[t];
+          if (b_id[t] !== t[7:0]) begin
+            $display("ERROR [cycle %0d] tile %0d B id %h", cycle, t, b_id[t]);
+            errors = errors + 1;
+          end
+        end
+        @(negedge clk);
+      end
+      $display("[cycle %0d] tile %0d write %03h = %016h, resp %b after %0d cycles", cycle, t,
+               offset, data, resp, cycle - start);
+    end
+  endtask
+
+  task automatic axi_read(input integer t, input logic [11:0] offset, output logic [63:0] data,
+                          output logic [1:0] resp);
+    axi_ax_t ax;
+    logic ar_now;
+    logic r_now;
+    integer start;
+    begin
+      @(negedge clk);
+      start = cycle;
+      ax = '0;
+      ax.id = t[7:0];
+      ax.addr = {20'h0, offset};
+      ax.size = 3'd3;
+      ax.burst = 2'b01;
+      ar[t] = ax;
+      ar_valid[t] = 1'b1;
+      ar_now = 1'b0;
+      while (!ar_now) begin
+        #2;
+        ar_now = ar_ready[t] === 1'b1;
+        @(negedge clk);
+      end
+      ar_valid[t] = 1'b0;
+      r_now = 1'b0;
+      while (!r_now) begin
+        #2;
+        r_now = r_valid[t] === 1'b1 && !frozen[t];
+        if (r_now) begin
+          data = r_data[t];
+          resp = r_resp[t];
+          if (r_id[t] !== t[7:0] || r_last[t] !== 1'b1) begin
+            $display("ERROR [cycle %0d] tile %0d R id %h last %b", cycle, t, r_id[t],
+                     r_last[t]);
+            errors = errors + 1;
+          end
+        end
+        @(negedge clk);
+      end
+      $display("[cycle %0d] tile %0d read %03h = %016h, resp %b after %0d cycles", cycle, t,
+               offset, data, resp, cycle - start);
+    end
+  endtask
+
+  task automatic write_ok(input integer t, input logic [11:0] offset, input logic [63:0] data);
+    logic [1:0] resp;
+    begin
+      axi_write(t, offset, data, resp);
+      if (resp !== RespOkay) begin
+        $display("ERROR [cycle %0d] tile %0d write %03h answered %b", cycle, t, offset, resp);
+        errors = errors + 1;
+      end
+    end
+  endtask
+
+  task automatic read_expect(input integer t, input logic [11:0] offset,
+                             input logic [63:0] expected, input [8*40-1:0] what);
+    logic [63:0] data;
+    logic [1:0]  resp;
+    begin
+      axi_read(t, offset, data, resp);
+      if (resp !== RespOkay || data !== expected) begin
+        $display("ERROR [cycle %0d] tile %0d %0s: read %016h resp %b, expected %016h OKAY", cycle,
+                 t, what, data, resp, expected);
+        errors = errors + 1;
+      end
+    end
+  endtask
+
+  // APB task, one transfer
+
+  task automatic apb_access(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output logic slverr);
+    logic done;
+    begin
+      @(negedge clk);
+      apb_req.paddr = addr;
+      apb_req.pwrite = write;
+      apb_req.pwdata = wdata;
+      apb_req.pstrb = write ? 4'hF : 4'h0;
+      apb_req.psel = 1'b1;
+      apb_req.penable = 1'b0;
+      @(negedge clk);
+      apb_req.penable = 1'b1;
+      done = 1'b0;
+      while (!done) begin
+        #2;
+        done = apb_rsp.pready === 1'b1;
+        if (done) begin
+          rdata = apb_rsp.prdata;
+          slverr = apb_rsp.pslverr;
+        end
+        @(negedge clk);
+      end
+      apb_req.psel = 1'b0;
+      apb_req.penable = 1'b0;
+    end
+  endtask
+
+  task automatic apb_expect(input logic [11:0] addr, input logic [31:0] expected,
+                            input [8*40-1:0] what);
+    logic [31:0] data;
+    logic slverr;
+    begin
+      apb_access(1'b0, addr, 32'h0, data, slverr);
+      $display("[cycle %0d] APB read %03h = %08h, pslverr %b", cycle, addr, data, slverr);
+      if (slverr !== 1'b0 || data !== expected) begin
+        $display("ERROR [cycle %0d] %0s: APB %03h read %08h pslverr %b, expected %08h", cycle, what,
+                 addr, data, slverr, expected);
+        errors = errors + 1;
+      end
+    end
+  endtask
+
+  // expected values from the specification
+
+  function automatic logic [11:0] window(input integer w, input logic [11:0] offset);
+    window = w[3:0] * 12'h080 + offset;
+  endfunction
+
+  function automatic logic [63:0] status(input logic [3:0] code, input logic hold);
+    status = {58'h0, hold, 1'b0, code};
+  endfunction
+
+  function automatic logic [63:0] amo_cmd(input logic [16:0] addr, input logic [3:0] op,
+                                          input logic size64);
+    amo_cmd = {23'h0, size64, 4'h0, op, 15'h0, addr};
+  endfunction
+
+  // old and new word of an AMO on a 64-bit sync word, for the opcodes used here
+  function automatic logic [63:0] amo_word(input logic [63:0] word, input logic [16:0] addr,
+                                           input logic [3:0] op, input logic size64,
+                                           input logic [63:0] arg0);
+    logic [63:0] old;
+    logic [63:0] value;
+    begin
+      old = size64 ? word : addr[2] ? {32'h0, word[63:32]} : {32'h0, word[31:0]};
+      case (op)
+        AmoAdd: value = size64 ? old + arg0 : {32'h0, old[31:0] + arg0[31:0]};
+        default: value = old;
+      endcase
+      amo_word = size64 ? value : addr[2] ? {value[31:0], word[31:0]} : {word[63:32], value[31:0]};
+    end
+  endfunction
+
+  function automatic logic [63:0] amo_old(input logic [63:0] word, input logic [16:0] addr,
+                                          input logic size64);
+    amo_old = size64 ? word : addr[2] ? {32'h0, word[63:32]} : {32'h0, word[31:0]};
+  endfunction
+
+  // test
+
+  logic [63:0] sync_word;
+  logic [63:0] status_b;
+  logic [1:0]  resp_b;
+  logic [63:0] status_a;
+  logic [1:0]  resp_a;
+  integer stops_before;
+  logic [31:0] init_status;
+  logic slverr;
+  integer unknown;
+  integer t;
+
+  task automatic amo_step(input integer tile, input integer w, input logic [3:0] op,
+                          input logic [16:0] addr, input logic size64, input logic [63:0] arg0);
+    logic [63:0] expected_result;
+    begin
+      expected_result = amo_old(sync_word, addr, size64);
+      write_ok(tile, window(w, WinArg0), arg0);
+      write_ok(tile, window(w, WinAmo), amo_cmd(addr, op, size64));
+      read_expect(tile, window(w, WinWait), status(StOk, 1'b0), "AMO status");
+      read_expect(tile, window(w, WinResult), expected_result, "AMO old value");
+      sync_word = amo_word(sync_word, addr, op, size64, arg0);
+    end
+  endtask
+
+  initial begin
+    errors = 0;
+    unknown_total = 0;
+    reset_done = 1'b0;
+    sync_word = 64'h0;
+
+    // inputs idle, rst_ni low from time zero; everything in the netlist starts X
+    rst_n = 1'b0;
+    tile_rst_n = {NumTiles{1'b1}};
+    for (t = 0; t < NumTiles; t = t + 1) begin
+      aw[t] = '0;
+      aw_valid[t] = 1'b0;
+      wbeat[t] = '0;
+      w_valid[t] = 1'b0;
+      ar[t] = '0;
+      ar_valid[t] = 1'b0;
+    end
+    apb_req = '0;
+
+    repeat (ResetCycles) @(negedge clk);
+    #2;
+    check_controls(0, unknown);
+    errors = errors + unknown;
+    check_low_in_reset();
+    $display("[cycle %0d] releasing rst_ni after %0d cycles", cycle, ResetCycles);
+
+    @(negedge clk);
+    rst_n = 1'b1;
+    reset_done = 1'b1;
+
+    // the port answers once the synchronized reset has ended
+    apb_expect(CsrId, 32'h434D4753, "ID");
+    apb_expect(CsrBuild, 32'h00024410, "BUILD");
+    init_status = 32'h0;
+    while (init_status !== 32'h3) begin
+      apb_access(1'b0, CsrInitStatus, 32'h0, init_status, slverr);
+      if (slverr !== 1'b0 || (init_status & ~32'h3) !== 32'h0) begin
+        $display("ERROR [cycle %0d] INIT_STATUS read %08h pslverr %b", cycle, init_status, slverr);
+        errors = errors + 1;
+        init_status = 32'h3;
+      end
+    end
+    $display("[cycle %0d] INIT_STATUS %08h", cycle, init_status);
+    read_expect(TileB, PageTileInfo, 64'h007F100F, "TILE_INFO");
+    read_expect(TileA, window(0, WinStatus), status(StIdle, 1'b0), "STATUS after reset");
+
+    // uncontended acquire by tile A
+    write_ok(TileA, window(0, WinLockAcq), {24'h0, LockAddr});
+    read_expect(TileA, window(0, WinWait), status(StOk, 1'b1), "A grant");
+
+    // tile B queues behind A and blocks on WAIT until A releases
+    write_ok(TileB, window(0, WinLockAcq), {24'h0, LockAddr});
+    stops_before = gate_stops[TileB];
+    fork
+      axi_read(TileB, window(0, WinWait), status_b, resp_b);
+      begin
+        wait (frozen[TileB] === 1'b1);
+        $display("[cycle %0d] tile %0d clock stopped on its WAIT read", cycle, TileB);
+        repeat (20) @(negedge clk);
+        if (frozen[TileB] !== 1'b1) begin
+          $display("ERROR [cycle %0d] tile %0d restarted while the lock is held", cycle, TileB);
+          errors = errors + 1;
+        end
+        axi_write(TileA, window(0, WinLockRel), 64'h0, resp_a);
+      end
+    join
+    if (gate_stops[TileB] == stops_before) begin
+      $display("ERROR [cycle %0d] tile %0d was never gated", cycle, TileB);
+      errors = errors + 1;
+    end
+    if (resp_a !== RespOkay) begin
+      $display("ERROR [cycle %0d] LOCK_REL answered %b", cycle, resp_a);
+      errors = errors + 1;
+    end
+    if (resp_b !== RespOkay || status_b !== status(StOk, 1'b1)) begin
+      $display("ERROR [cycle %0d] B handoff WAIT read %016h resp %b, expected %016h", cycle,
+               status_b, resp_b, status(StOk, 1'b1));
+      errors = errors + 1;
+    end
+    read_expect(TileA, window(0, WinStatus), status(StOk, 1'b0), "A status after release");
+    write_ok(TileB, window(0, WinLockRel), 64'h0);
+    read_expect(TileB, window(0, WinStatus), status(StOk, 1'b0), "B status after release");
+
+    // far atomics on one sync word, zero after reset
+    amo_step(TileA, 1, AmoAdd, SyncAddr, 1'b1, 64'h0000_0001_2345_6789);
+    amo_step(TileB, 1, AmoAdd, SyncAddr + 17'd4, 1'b0, 64'h0000_0000_FFFF_FFFF);
+    amo_step(TileA, 2, AmoLoad, SyncAddr, 1'b1, 64'h0);
+
+    // barrier of two members
+    write_ok(TileA, window(3, WinBarrier), {41'h0, 7'd2, 7'h0, BarrierId});
+    fork
+      axi_read(TileA, window(3, WinWait), status_a, resp_a);
+      begin
+        repeat (30) @(negedge clk);
+        write_ok(TileB, window(3, WinBarrier), {41'h0, 7'd2, 7'h0, BarrierId});
+        axi_read(TileB, window(3, WinWait), status_b, resp_b);
+      end
+    join
+    if (resp_a !== RespOkay || status_a !== status(StOk, 1'b0)) begin
+      $display("ERROR [cycle %0d] A barrier WAIT read %016h resp %b", cycle, status_a, resp_a);
+      errors = errors + 1;
+    end
+    if (resp_b !== RespOkay || status_b !== status(StOk, 1'b0)) begin
+      $display("ERROR [cycle %0d] B barrier WAIT read %016h resp %b", cycle, status_b, resp_b);
+      errors = errors + 1;
+    end
+
+    // slice counters: two ACQs at the lock's home, three AMOs and one barrier episode
+    apb_expect(CsrSliceBase + LockSlice * 12'h40 + CntAcq, 32'd2, "ACQ counter");
+    apb_expect(CsrSliceBase + SyncSlice * 12'h40 + CntAmo, 32'd3, "AMO counter");
+    apb_expect(CsrSliceBase + BarrierSlice * 12'h40 + CntBarrier, 32'd1, "BARRIER counter");
+
+    repeat (4) @(negedge clk);
+    $display("tile %0d gated %0d times, wake rose %0d times; %0d unknown control outputs seen",
+             TileB, gate_stops[TileB], wake_rises[TileB], unknown_total);
+    if (errors != 0) begin
+      $display("FAIL: %0d errors after %0d cycles", errors, cycle);
+      $fatal(1);
+    end
+    $display("PASS after %0d cycles", cycle);
+    $finish;
+  end
+
+endmodule

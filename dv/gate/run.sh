@@ -1,18 +1,40 @@
 #!/usr/bin/env bash
-# usage: dv/gate/run.sh <synth folder of cmg_small> [units|whole|all], e.g. build/synth/cmg_small
+# usage: dv/gate/run.sh <synth folder of cmg_small> [units|whole|all|rtl], e.g. build/synth/cmg_small
 # from make synth. units takes each unit's netlist alone from X through reset, whole
 # runs tb_gate on the top's netlist with every unit's, and all (the default) does both.
+# rtl runs tb_gate on the RTL in Verilator, which checks the bench but no X.
 set -euo pipefail
 
-usage="usage: dv/gate/run.sh <synth folder of cmg_small> [units|whole|all]"
-synth=$(cd "${1:?$usage}" && pwd)
+usage="usage: dv/gate/run.sh <synth folder of cmg_small> [units|whole|all|rtl]"
+synth=$(mkdir -p "${1:?$usage}" && cd "$1" && pwd)
 mode=${2:-all}
 case $mode in
-  units | whole | all) ;;
+  units | whole | all | rtl) ;;
   *) echo "$usage"; exit 1 ;;
 esac
 root=$(cd "$(dirname "$0")/../.." && pwd)
 top=cmg_small
+
+if [ "$mode" = rtl ]; then
+  folder=$synth/gate/rtl
+  mkdir -p "$folder"
+  cd "$root"
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
+    --x-assign unique --x-initial unique -O2 --build-jobs 2 --unroll-count 8 \
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -f dv/cmg_sim.f \
+    dv/gate/cmg_small_flat.sv dv/gate/tb_gate.sv +define+CMG_GATE_DUT=cmg_small_flat \
+    --top-module tb_gate -Mdir "$folder" > "$folder/build.log" 2>&1; then
+    tail -20 "$folder/build.log"
+    echo "gate rtl: build FAILED, log $folder/build.log"
+    exit 1
+  fi
+  "$folder/Vtb_gate" > "$folder/run.log" 2>&1 || true
+  grep -E '^(ERROR|FAIL|PASS)' "$folder/run.log" | head -20
+  grep -q '^PASS' "$folder/run.log" && ! grep -q '^FAIL' "$folder/run.log" ||
+    { echo "gate rtl: FAILED, log $folder/run.log"; exit 1; }
+  echo "gate rtl: passed, log $folder/run.log"
+  exit 0
+fi
 : "${FLOW_HOME:?FLOW_HOME must point at the flow directory of OpenROAD-flow-scripts}"
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 out=$synth/gate

@@ -1,5 +1,17 @@
 `timescale 1ns / 1ps
 
+// the RTL run puts cmg_small_flat here
+`ifndef CMG_GATE_DUT
+`define CMG_GATE_DUT cmg_small
+`endif
+
+// the RTL run in Verilator has no X, so it checks function only
+`ifdef VERILATOR
+`define CMG_GATE_UNKNOWN(value) 1'b0
+`else
+`define CMG_GATE_UNKNOWN(value) ((^(value)) === 1'bx)
+`endif
+
 // The ports are flat vectors, as the synthesized cmg_small has them: element t of
 // an unpacked port array sits at bits [t * W +: W], and the struct fields follow the
 // package's order, first field highest.
@@ -152,7 +164,7 @@ module tb_gate;
   integer errors;
   logic reset_done;
 
-  cmg_small u_dut (
+  `CMG_GATE_DUT u_dut (
       .clk_i(clk),
       .rst_ni(rst_n),
       .tile_rst_ni(tile_rst_n),
@@ -188,25 +200,25 @@ module tb_gate;
     begin
       unknown = 0;
       for (t = 0; t < NumTiles; t = t + 1) begin
-        if (((^{aw_ready[t], w_ready[t], b_valid[t],
-                        ar_ready[t], r_valid[t], wait_req[t], wake[t], irq[t]}) === 1'bx)) begin
+        if (`CMG_GATE_UNKNOWN({aw_ready[t], w_ready[t], b_valid[t],
+                        ar_ready[t], r_valid[t], wait_req[t], wake[t], irq[t]})) begin
           $display("ERROR [cycle %0d] tile %0d control output unknown %0s: awready %b wready %b bvalid %b arready %b rvalid %b wait_req %b wake %b irq %b",
                    cycle, t, stage == 0 ? "in reset" : "after reset", aw_ready[t],
                    w_ready[t], b_valid[t], ar_ready[t],
                    r_valid[t], wait_req[t], wake[t], irq[t]);
           unknown = unknown + 1;
         end
-        if (b_valid[t] === 1'b1 && ((^{b_id[t], b_resp[t]}) === 1'bx)) begin
+        if (b_valid[t] === 1'b1 && `CMG_GATE_UNKNOWN({b_id[t], b_resp[t]})) begin
           $display("ERROR [cycle %0d] tile %0d B id or resp unknown", cycle, t);
           unknown = unknown + 1;
         end
-        if (r_valid[t] === 1'b1 && ((^{r_id[t], r_resp[t],
-                                                       r_last[t]}) === 1'bx)) begin
+        if (r_valid[t] === 1'b1 && `CMG_GATE_UNKNOWN({r_id[t], r_resp[t],
+                                                       r_last[t]})) begin
           $display("ERROR [cycle %0d] tile %0d R id, resp or last unknown", cycle, t);
           unknown = unknown + 1;
         end
       end
-      if (((^{apb_rsp.pready, apb_rsp.pslverr}) === 1'bx)) begin
+      if (`CMG_GATE_UNKNOWN({apb_rsp.pready, apb_rsp.pslverr})) begin
         $display("ERROR [cycle %0d] APB pready %b pslverr %b unknown", cycle, apb_rsp.pready,
                  apb_rsp.pslverr);
         unknown = unknown + 1;
@@ -580,6 +592,8 @@ module tb_gate;
     // inputs idle, rst_ni low from time zero; everything in the netlist starts X
     rst_n = 1'b0;
     tile_rst_n = {NumTiles{1'b1}};
+    wait_ack = '0;
+    frozen = '0;
     for (t = 0; t < NumTiles; t = t + 1) begin
       aw[t] = '0;
       aw_valid[t] = 1'b0;

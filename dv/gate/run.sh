@@ -126,11 +126,12 @@ if [ "$mode" != units ]; then
     grep -q "^ *$unit " "$out/$top.v" || { echo "gate: $top instances no $unit"; exit 1; }
     echo "$defined" | grep -qx "$unit" || { echo "gate: no module $unit in its netlist"; exit 1; }
   done
-  if grep -q '^ *\\cmg_[a-z_]*\$' "$out/$top.v"; then
-    echo "gate: instances left with a parameterized name:"
-    grep -o '^ *\\cmg_[a-z_]*\$[^ ]*' "$out/$top.v" | sort -u | head
-    exit 1
-  fi
+  for unit in $units; do
+    if grep -q "^ *\\\\$unit\\\$" "$out/$top.v"; then
+      echo "gate: instances of $unit left with a parameterized name"
+      exit 1
+    fi
+  done
 
   # the cell models come after the testbench, so they take its timescale
   simulate whole -s tb_gate "$root/dv/gate/tb_gate.sv" "${files[@]}" "${models[@]}" || status=1

@@ -104,11 +104,14 @@ SYNTH_TOP ?= cmg_large
 synth:
 	bash syn/synth.sh $(SYNTH_TOP) $(BUILD)/synth
 
-# outside CI: the gate-level test of dv/gate in Icarus on the netlists that make synth
-# left for cmg_small
+# outside CI: the gate-level checks of dv/gate in Icarus on the netlists that make synth
+# left for cmg_small, GATE_MODE units (each unit alone through reset), whole (tb_gate on
+# the whole netlist), all (both) or rtl (tb_gate on the RTL in Verilator)
+GATE_MODE ?= all
+
 .PHONY: gate
 gate:
-	bash dv/gate/run.sh $(BUILD)/synth/cmg_small
+	bash dv/gate/run.sh $(BUILD)/synth/cmg_small $(GATE_MODE)
 
 # outside CI: stock ASAP7 layout of the distinct units of the small build, one after
 # another, each in $(BUILD)/pnr/<unit>. A unit past 40,000 cells goes at the reduced

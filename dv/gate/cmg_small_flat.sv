@@ -6,17 +6,17 @@ module cmg_small_flat
     localparam int unsigned ReqW = $bits(cmg_axi_req_t),
     localparam int unsigned RspW = $bits(cmg_axi_rsp_t)
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic         [ NumTiles-1:0] tile_rst_ni,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic         [     NumTiles-1:0] tile_rst_ni,
     input  logic         [NumTiles*ReqW-1:0] axi_req_i,
     output logic         [NumTiles*RspW-1:0] axi_rsp_o,
-    output logic         [ NumTiles-1:0] wait_req_o,
-    input  logic         [ NumTiles-1:0] wait_ack_i,
-    output logic         [ NumTiles-1:0] wake_o,
-    output logic         [ NumTiles-1:0] irq_o,
-    input  cmg_apb_req_t                 apb_req_i,
-    output cmg_apb_rsp_t                 apb_rsp_o
+    output logic         [     NumTiles-1:0] wait_req_o,
+    input  logic         [     NumTiles-1:0] wait_ack_i,
+    output logic         [     NumTiles-1:0] wake_o,
+    output logic         [     NumTiles-1:0] irq_o,
+    input  cmg_apb_req_t                     apb_req_i,
+    output cmg_apb_rsp_t                     apb_rsp_o
 );
 
   logic         tile_rst_n[NumTiles];

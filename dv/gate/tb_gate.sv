@@ -200,20 +200,29 @@ module tb_gate;
     begin
       unknown = 0;
       for (t = 0; t < NumTiles; t = t + 1) begin
-        if (`CMG_GATE_UNKNOWN({aw_ready[t], w_ready[t], b_valid[t],
-                        ar_ready[t], r_valid[t], wait_req[t], wake[t], irq[t]})) begin
-          $display("ERROR [cycle %0d] tile %0d control output unknown %0s: awready %b wready %b bvalid %b arready %b rvalid %b wait_req %b wake %b irq %b",
-                   cycle, t, stage == 0 ? "in reset" : "after reset", aw_ready[t],
-                   w_ready[t], b_valid[t], ar_ready[t],
-                   r_valid[t], wait_req[t], wake[t], irq[t]);
+        if (
+            `CMG_GATE_UNKNOWN({
+                              aw_ready[t],
+                              w_ready[t],
+                              b_valid[t],
+                              ar_ready[t],
+                              r_valid[t],
+                              wait_req[t],
+                              wake[t],
+                              irq[t]
+                              })
+            ) begin
+          $display(
+              "ERROR [cycle %0d] tile %0d control output unknown %0s: awready %b wready %b bvalid %b arready %b rvalid %b wait_req %b wake %b irq %b",
+              cycle, t, stage == 0 ? "in reset" : "after reset", aw_ready[t], w_ready[t],
+              b_valid[t], ar_ready[t], r_valid[t], wait_req[t], wake[t], irq[t]);
           unknown = unknown + 1;
         end
         if (b_valid[t] === 1'b1 && `CMG_GATE_UNKNOWN({b_id[t], b_resp[t]})) begin
           $display("ERROR [cycle %0d] tile %0d B id or resp unknown", cycle, t);
           unknown = unknown + 1;
         end
-        if (r_valid[t] === 1'b1 && `CMG_GATE_UNKNOWN({r_id[t], r_resp[t],
-                                                       r_last[t]})) begin
+        if (r_valid[t] === 1'b1 && `CMG_GATE_UNKNOWN({r_id[t], r_resp[t], r_last[t]})) begin
           $display("ERROR [cycle %0d] tile %0d R id, resp or last unknown", cycle, t);
           unknown = unknown + 1;
         end
@@ -288,7 +297,7 @@ module tb_gate;
         case (ctrl_state[g])
           CtrlRunning: begin
             if (wait_req[g] === 1'b1) begin
-              wait_ack[g] <= 1'b1;
+              wait_ack[g]   <= 1'b1;
               ctrl_state[g] <= CtrlAcked;
             end
           end
@@ -308,7 +317,7 @@ module tb_gate;
             end
           end
           default: begin
-            wait_ack[g] <= 1'b0;
+            wait_ack[g]   <= 1'b0;
             ctrl_state[g] <= CtrlRunning;
           end
         endcase
@@ -316,8 +325,9 @@ module tb_gate;
     end
 
     // a stopped core takes no response
-    assign axi_req[g] = {aw[g], aw_valid[g], wbeat[g], w_valid[g], !frozen[g], ar[g], ar_valid[g],
-                         !frozen[g]};
+    assign axi_req[g] = {
+      aw[g], aw_valid[g], wbeat[g], w_valid[g], !frozen[g], ar[g], ar_valid[g], !frozen[g]
+    };
 
     axi_rsp_t rsp;
     assign rsp = axi_rsp[g];
@@ -379,7 +389,7 @@ module tb_gate;
       while (!(aw_done && w_done)) begin
         #2;
         aw_now = aw_valid[t] && aw_ready[t] === 1'b1;
-        w_now = w_valid[t] && w_ready[t] === 1'b1;
+        w_now  = w_valid[t] && w_ready[t] === 1'b1;
         @(negedge clk);
         if (aw_now) begin
           aw_valid[t] = 1'b0;
@@ -439,8 +449,7 @@ module tb_gate;
           data = r_data[t];
           resp = r_resp[t];
           if (r_id[t] !== t[7:0] || r_last[t] !== 1'b1) begin
-            $display("ERROR [cycle %0d] tile %0d R id %h last %b", cycle, t, r_id[t],
-                     r_last[t]);
+            $display("ERROR [cycle %0d] tile %0d R id %h last %b", cycle, t, r_id[t], r_last[t]);
             errors = errors + 1;
           end
         end
@@ -465,7 +474,7 @@ module tb_gate;
   task automatic read_expect(input integer t, input logic [11:0] offset,
                              input logic [63:0] expected, input [8*40-1:0] what);
     logic [63:0] data;
-    logic [1:0]  resp;
+    logic [ 1:0] resp;
     begin
       axi_read(t, offset, data, resp);
       if (resp !== RespOkay || data !== expected) begin
@@ -496,7 +505,7 @@ module tb_gate;
         #2;
         done = apb_rsp.pready === 1'b1;
         if (done) begin
-          rdata = apb_rsp.prdata;
+          rdata  = apb_rsp.prdata;
           slverr = apb_rsp.pslverr;
         end
         @(negedge clk);
@@ -514,8 +523,8 @@ module tb_gate;
       apb_access(1'b0, addr, 32'h0, data, slverr);
       $display("[cycle %0d] APB read %03h = %08h, pslverr %b", cycle, addr, data, slverr);
       if (slverr !== 1'b0 || data !== expected) begin
-        $display("ERROR [cycle %0d] %0s: APB %03h read %08h pslverr %b, expected %08h", cycle, what,
-                 addr, data, slverr, expected);
+        $display("ERROR [cycle %0d] %0s: APB %03h read %08h pslverr %b, expected %08h", cycle,
+                 what, addr, data, slverr, expected);
         errors = errors + 1;
       end
     end
@@ -545,7 +554,7 @@ module tb_gate;
     begin
       old = size64 ? word : addr[2] ? {32'h0, word[63:32]} : {32'h0, word[31:0]};
       case (op)
-        AmoAdd: value = size64 ? old + arg0 : {32'h0, old[31:0] + arg0[31:0]};
+        AmoAdd:  value = size64 ? old + arg0 : {32'h0, old[31:0] + arg0[31:0]};
         default: value = old;
       endcase
       amo_word = size64 ? value : addr[2] ? {value[31:0], word[31:0]} : {word[63:32], value[31:0]};
@@ -561,9 +570,9 @@ module tb_gate;
 
   logic [63:0] sync_word;
   logic [63:0] status_b;
-  logic [1:0]  resp_b;
+  logic [1:0] resp_b;
   logic [63:0] status_a;
-  logic [1:0]  resp_a;
+  logic [1:0] resp_a;
   integer stops_before;
   logic [31:0] init_status;
   logic slverr;

@@ -189,20 +189,14 @@ module cmg_csr #(
     endcase
   end
 
-  // response registers
+  // response registers; slverr_q loads in every setup phase, reset included, so it has no
+  // reset, and PSLVERR is driven low outside the access phase to keep it known
   logic [RegW-1:0] rdata_q;
   logic            slverr_q;
 
   always_ff @(posedge clk_i) begin
     if (setup) begin
-      rdata_q <= apb_req_i.pwrite || !readable || !defined ? '0 : read_data;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slverr_q <= 1'b0;
-    end else if (setup) begin
+      rdata_q  <= apb_req_i.pwrite || !readable || !defined ? '0 : read_data;
       slverr_q <= !defined || (apb_req_i.pwrite && !writable);
     end
   end
@@ -211,7 +205,7 @@ module cmg_csr #(
     apb_rsp_o = '0;
     apb_rsp_o.pready = rst_ni;
     apb_rsp_o.prdata = rdata_q;
-    apb_rsp_o.pslverr = slverr_q;
+    apb_rsp_o.pslverr = access && slverr_q;
   end
 
   // register writes

@@ -2,9 +2,10 @@
 """usage: pnr_report.py <unit folder> [<unit folder> ...]
 
 Prints one line per laid-out unit from the reports that syn/orfs/run_pnr.sh
-leaves in the unit's work folder. Exits 1 when a report or one of its lines is
-missing or cannot be parsed, and 2 when a unit has a negative slack, a router
-DRC violation or an unrouted net.
+leaves in the unit's work folder, and goes on to the next folder when one
+cannot be read. Exits 1 when a report or one of its lines is missing or cannot
+be parsed, else 2 when a unit has a negative slack, a router DRC violation or
+an unrouted net.
 """
 import json
 import re
@@ -13,9 +14,12 @@ import sys
 CHECKS = [("setup", "WC"), ("hold", "WC"), ("setup", "BC"), ("hold", "BC")]
 
 
+class ReportError(Exception):
+    pass
+
+
 def fail(message):
-    print(f"pnr report: {message}", file=sys.stderr)
-    sys.exit(1)
+    raise ReportError(message)
 
 
 def read(path):
@@ -67,30 +71,42 @@ def drc_count(folder, unit):
     return listed
 
 
+def row(folder):
+    fields = read(f"{folder}/unit.txt").split()
+    if not fields:
+        fail(f"{folder}/unit.txt is empty")
+    unit, params = fields[0], fields[1:]
+    figures = signoff(f"{folder}/signoff.rpt")
+    drc = drc_count(folder, unit)
+    slacks = [figures[key][0] for key in CHECKS]
+    failing = sum(figures[key][1] for key in CHECKS)
+    met = min(slacks) >= 0 and failing == 0 and drc == 0 and figures["unrouted"] == 0
+    line = (f"{unit:<18} {' '.join(params) or '-':<24} {figures['cells']:>7.0f} "
+            f"{figures['macros']:>6.0f} {figures['area']:>9.1f} "
+            + " ".join(f"{slack:>{width}.1f}" for slack, width in zip(slacks, (9, 8, 9, 8)))
+            + f" {drc:>4} {figures['unrouted']:>8.0f}  {'met' if met else 'MISSED'}")
+    return line, met
+
+
 def main():
     if len(sys.argv) < 2:
-        fail(__doc__.splitlines()[0])
+        print(__doc__.splitlines()[0], file=sys.stderr)
+        sys.exit(1)
     print(f"{'unit':<18} {'top parameters':<24} {'cells':>7} {'macros':>6} {'area um2':>9} "
           f"{'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8} {'DRC':>4} "
           f"{'unrouted':>8}  result")
-    status = 0
+    unreadable = False
+    missed = False
     for folder in sys.argv[1:]:
-        fields = read(f"{folder}/unit.txt").split()
-        if not fields:
-            fail(f"{folder}/unit.txt is empty")
-        unit, params = fields[0], fields[1:]
-        figures = signoff(f"{folder}/signoff.rpt")
-        drc = drc_count(folder, unit)
-        slacks = [figures[key][0] for key in CHECKS]
-        failing = sum(figures[key][1] for key in CHECKS)
-        met = min(slacks) >= 0 and failing == 0 and drc == 0 and figures["unrouted"] == 0
-        if not met:
-            status = 2
-        print(f"{unit:<18} {' '.join(params) or '-':<24} {figures['cells']:>7.0f} "
-              f"{figures['macros']:>6.0f} {figures['area']:>9.1f} "
-              + " ".join(f"{slack:>{width}.1f}" for slack, width in zip(slacks, (9, 8, 9, 8)))
-              + f" {drc:>4} {figures['unrouted']:>8.0f}  {'met' if met else 'MISSED'}")
-    sys.exit(status)
+        try:
+            line, met = row(folder)
+        except ReportError as error:
+            print(f"{folder.rstrip('/').split('/')[-1]:<18} NO REPORT: {error}")
+            unreadable = True
+            continue
+        print(line)
+        missed = missed or not met
+    sys.exit(1 if unreadable else 2 if missed else 0)
 
 
 if __name__ == "__main__":

@@ -30,7 +30,11 @@ if [ -n "${PNR_UTILIZATION:-}" ]; then
   flow+=(CORE_UTILIZATION="$PNR_UTILIZATION")
 fi
 
+# The flow does not track a change of its variables, so every run starts from
+# synthesis.
 cd "$work"
+rm -rf results/asap7/"$unit"/pnr logs/asap7/"$unit"/pnr reports/asap7/"$unit"/pnr \
+  objects/asap7/"$unit"/pnr unit.txt flow.log signoff.rpt
 echo "$unit $*" > unit.txt
 "${flow[@]}" finish > flow.log 2>&1 || {
   tail -30 flow.log

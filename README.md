@@ -89,8 +89,8 @@ simulation adds the macro model with `dv/cmg_sim.f`.
 - A 5-port mesh router with three virtual channels, credit flow control and
   a 2-cycle hop, and network interfaces that add no cycle at zero load.
 
-`make pnr` is built, but only three units have been laid out (see the known
-issues), so no release is tagged.
+`make pnr` is built, but only seven of its units have been laid out (see the
+known issues), so no release is tagged.
 
 ## Running
 
@@ -156,8 +156,10 @@ the slacks are OpenSTA's on those netlists.
 | cmg_range_home | small | 257,715 | +366.9 ps | reg2reg +662.0 ps |
 | cmg_range_home | reduced | 60,510 | +303.6 ps | above the 40,000-cell layout limit |
 | cmg_tile_agent | small | 50,067 (54,394 after floorplan) | +241.1 ps | in2out from tile_clear_i, reg2reg +645 ps |
+| cmg_agent_core | small | 46,531 | not timed | synthesis only, the floorplan step was stopped; cmg_agent_window alone is 27,103 |
 | cmg_noc_router | small | 41,318 | +1,018 ps | earlier run, RTL unchanged since |
-| cmg_waiter | reduced | 26,435 | +900.1 ps | the small preset was not rerun after the sizes became parameters |
+| cmg_waiter | small | 122,402 | not timed | synthesis only, the floorplan step was stopped |
+| cmg_waiter | reduced | 26,435 | +900.1 ps | |
 | cmg_amo_unit | small | 14,965 and 18 macros | +424.6 ps | hold -5.2 ps on a port-to-port path, left to hold repair |
 | cmg_amo_unit | reduced | 25,067 and 2 macros | +401.4 ps | check rows in flops |
 | cmg_barrier | small | 20,416 and 2 macros | +648.4 ps | 68,094 cells before the tag RAM |
@@ -183,11 +185,22 @@ Layouts by `make pnr`, read by `syn/orfs/pnr_report.py` (slack in ps):
 | cmg_noc_ni | whole | 1,418 | 115.4 | +67.6 | +25.0 | +275.0 | +5.5 | 0 | 0 |
 | cmg_noc_ni with a slice | whole, HasSlice=1 | 5,482 | 689.8 | +45.9 | +11.0 | +267.7 | +11.8 | 0 | 0 |
 | cmg_csr | whole | 10,429 | 1,379.1 | +136.1 | +5.7 | +318.5 | +8.5 | 0 | 0 |
+| cmg_slice_errors | whole | 1,805 | 257.1 | +254.8 | +20.0 | +370.1 | +17.2 | 0 | 0 |
+| cmg_slice_local | whole | 357 | 41.4 | +313.5 | +16.4 | +399.8 | +18.9 | 0 | 0 |
+| cmg_gate_ctl | whole | 40 | 4.7 | +410.7 | +8.9 | +442.7 | +9.9 | 0 | 0 |
+| cmg_slice_merge | whole | 35 | 3.7 | +275.5 | +6.8 | +379.9 | +11.2 | 0 | 0 |
 
-`make pnr` lists the other units and how each goes: the router as
-cmg_noc_input and cmg_noc_output, the tile agent as its six submodules
-(cmg_agent_core alone is 44,070 cells), and the range home, waiter and barrier
-at `CmgCfgReduced`.
+`make pnr` lists every unit and how it goes. Most go whole at the small
+preset, the barrier among them. The router goes as cmg_noc_input and
+cmg_noc_output, and the output is placed at 30% utilization because its 1,093
+pins do not fit on the edge of a die at 40%. The tile agent goes as its six
+submodules, because cmg_agent_core is 46,531 cells at the small preset. The
+logic of cmg_agent_core outside its submodules maps to no cell, and that of
+cmg_tile_agent to 23 cells of the clock-gate control, so the submodule
+layouts hold every cell of the tile agent but not the wires between them. The
+waiter (122,402 cells at the small preset) and the range home go at
+`CmgCfgReduced`. The dispatch logic of cmg_slice outside its home units has
+not been synthesized on its own and is not laid out.
 
 ## Known issues
 
@@ -197,7 +210,7 @@ failing CI.
 
 | item | kind | reason |
 |---|---|---|
-| make pnr | layouts not run | cmg_noc_ni at both of its sizes and cmg_csr have been laid out and meet every check. The other units of `PNR_UNITS` are not laid out yet, and no gate-level test has run, so no release is tagged |
+| make pnr | layouts not finished | the seven units in the layout table meet every check. The other units of `PNR_UNITS` have no finished layout yet, and no gate-level test has run, so no release is tagged |
 | cmg_range_home at the reduced preset | layout limit missed | 60,510 cells at 16 entries (8 held, 8 open, 8 slots) per domain by `SYNTH_PRESET=CmgCfgReduced syn/run_synth.sh cmg_range_home`, past the 40,000-cell limit for a layout. A held limit below 8 would leave an 8-item group waiting forever, so fewer domains or a cheaper compare is needed |
 | make synth of cmg_large | not rerun | `make synth SYNTH_TOP=cmg_large` stopped because the flow took the input holding registers of cmg_recovery_log (6,784 bits at 64 tiles) for a memory past its 4,096-bit limit. The registers are now a packed array, and `SYNTH_PRESET=CmgCfgLarge syn/run_synth.sh cmg_recovery_log` maps the unit alone (23,453 cells, +756.2 ps). The whole large build has not been synthesized again |
 | formal proofs of the range home, and unbounded proofs of the waiter and AMO unit | checks not built | no range-home harness was finished, and the waiter (14 and 12 cycles) and AMO (7 cycles) proofs are bounded because their induction did not close in time; the unit benches and the reference model check these properties in simulation |

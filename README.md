@@ -211,7 +211,7 @@ failing CI.
 
 | item | kind | reason |
 |---|---|---|
-| cmg_noc_input layout | setup missed | -82.2 ps at the slow corner on 184 endpoints, worst from credit_ready_i[0] to pick_flit_o[152]. The path runs 552 ps through the unit from the credit inputs through the virtual-channel arbiter to the flit mux, against the 470 ps that the port budgets leave for a path straight through a unit. The whole router met timing in synthesis, so the budgets of the split are the cause, and the RTL must shorten or register this path |
+| cmg_noc_input layout | setup missed | -82.2 ps at the slow corner on 184 endpoints, worst from credit_ready_i[0] to pick_flit_o[152]. The path runs 552 ps through the unit from the credit inputs through the virtual-channel arbiter to the flit mux, against the 470 ps that the port budgets leave for a path straight through a unit. The whole router met setup in synthesis before placement, but that run did not time this path against layout wires. Until the RTL shortens or registers the path, the router has no passing layout |
 | make pnr | layouts not finished | the other seven units in the layout table meet every check. The other units of `PNR_UNITS` have no finished layout yet, and no gate-level test has run, so no release is tagged |
 | cmg_range_home at the reduced preset | layout limit missed | 60,510 cells at 16 entries (8 held, 8 open, 8 slots) per domain by `SYNTH_PRESET=CmgCfgReduced syn/run_synth.sh cmg_range_home`, past the 40,000-cell limit for a layout. A held limit below 8 would leave an 8-item group waiting forever, so fewer domains or a cheaper compare is needed |
 | make synth of cmg_large | not rerun | `make synth SYNTH_TOP=cmg_large` stopped because the flow took the input holding registers of cmg_recovery_log (6,784 bits at 64 tiles) for a memory past its 4,096-bit limit. The registers are now a packed array, and `SYNTH_PRESET=CmgCfgLarge syn/run_synth.sh cmg_recovery_log` maps the unit alone (23,453 cells, +756.2 ps). The whole large build has not been synthesized again |

@@ -4,8 +4,9 @@
 Prints one line per laid-out unit from the reports that syn/orfs/run_pnr.sh
 leaves in the unit's work folder, and goes on to the next folder when one
 cannot be read. Exits 1 when a report or one of its lines is missing or cannot
-be parsed, else 2 when a unit has a negative slack, a router DRC violation or
-an unrouted net.
+be parsed, else 2 when a unit has a negative slack, a router DRC violation, an
+unrouted net, or an unplaced macro, an open macro input or a cell in a macro
+halo.
 """
 import json
 import re
@@ -37,6 +38,9 @@ def signoff(path):
         "macros": r"macros (\d+)",
         "area": r"area (\d+\.\d)",
         "unrouted": r"unrouted (\d+)",
+        "unplaced_macros": r"unplaced_macros (\d+)",
+        "open_macro_inputs": r"open_macro_inputs (\d+)",
+        "cells_in_halos": r"cells_in_halos (\d+)",
     }
     for line in read(path).splitlines():
         if re.match(r"\[ERROR|Error", line):
@@ -80,11 +84,15 @@ def row(folder):
     drc = drc_count(folder, unit)
     slacks = [figures[key][0] for key in CHECKS]
     failing = sum(figures[key][1] for key in CHECKS)
-    met = min(slacks) >= 0 and failing == 0 and drc == 0 and figures["unrouted"] == 0
+    macro_faults = sum(figures[key] for key in ("unplaced_macros", "open_macro_inputs",
+                                                "cells_in_halos"))
+    met = (min(slacks) >= 0 and failing == 0 and drc == 0 and figures["unrouted"] == 0
+           and macro_faults == 0)
     line = (f"{unit:<18} {' '.join(params) or '-':<24} {figures['cells']:>7.0f} "
             f"{figures['macros']:>6.0f} {figures['area']:>9.1f} "
             + " ".join(f"{slack:>{width}.1f}" for slack, width in zip(slacks, (9, 8, 9, 8)))
-            + f" {drc:>4} {figures['unrouted']:>8.0f}  {'met' if met else 'MISSED'}")
+            + f" {drc:>4} {figures['unrouted']:>8.0f}  {'met' if met else 'MISSED'}"
+            + (f" ({macro_faults:.0f} macro faults)" if macro_faults else ""))
     return line, met
 
 

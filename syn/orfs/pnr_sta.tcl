@@ -46,6 +46,56 @@ foreach net [$block getNets] {
 }
 puts [format "unrouted %d" $unrouted]
 
+# RAM macros placed, every input pin on a net, and no logic cell in a halo.
+# The halo is MACRO_PLACE_HALO of config.mk.
+set halo [expr {round(2.0 * $dbu)}]
+set unplaced 0
+set open_inputs 0
+set rings {}
+foreach inst [$block getInsts] {
+  if {![[$inst getMaster] isBlock]} {
+    continue
+  }
+  if {[$inst getPlacementStatus] in {NONE UNPLACED}} {
+    incr unplaced
+    puts "  unplaced [$inst getName]"
+  }
+  foreach iterm [$inst getITerms] {
+    set mterm [$iterm getMTerm]
+    if {[$mterm getSigType] in {POWER GROUND} || [$mterm getIoType] ne "INPUT"} {
+      continue
+    }
+    if {[$iterm getNet] eq "NULL"} {
+      incr open_inputs
+      puts "  open input [$inst getName]/[$mterm getName]"
+    }
+  }
+  set box [$inst getBBox]
+  lappend rings [list [expr {[$box xMin] - $halo}] [expr {[$box yMin] - $halo}] \
+    [expr {[$box xMax] + $halo}] [expr {[$box yMax] + $halo}]]
+}
+set in_halo 0
+if {[llength $rings] > 0} {
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    if {[$master isBlock] || [regexp {^(FILLER|DECAP|TAPCELL)} [$master getName]]} {
+      continue
+    }
+    set box [$inst getBBox]
+    foreach ring $rings {
+      lassign $ring x0 y0 x1 y1
+      if {[$box xMax] > $x0 && [$box xMin] < $x1 && [$box yMax] > $y0 && [$box yMin] < $y1} {
+        incr in_halo
+        puts "  in a halo [$inst getName]"
+        break
+      }
+    }
+  }
+}
+puts [format "unplaced_macros %d" $unplaced]
+puts [format "open_macro_inputs %d" $open_inputs]
+puts [format "cells_in_halos %d" $in_halo]
+
 # worst slack and failing endpoints per corner. A search frees the paths of
 # the one before, so each path is read before the next search.
 foreach corner {WC BC} {

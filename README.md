@@ -178,7 +178,10 @@ jobs on a shared 8-core machine, with `SYNTH_ARGS=-noabc` and the flow's
 one-pass ABC area script: 2,521,917 cells, every job with positive setup
 slack at the slow corner, the worst +208.6 ps in cmg_tile_agent.
 
-Layouts by `make pnr`, read by `syn/orfs/pnr_report.py` (slack in ps):
+Layouts by `make pnr`, read by `syn/orfs/pnr_report.py` (slack in ps). A
+unit passes with every net routed, no router DRC violation, no negative slack
+at either corner, and every RAM macro placed with its input pins on nets and
+no logic cell in its 2 um halo.
 
 | unit | how | cells | area (um2) | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
 |---|---|---|---|---|---|---|---|---|---|

@@ -89,7 +89,7 @@ simulation adds the macro model with `dv/cmg_sim.f`.
 - A 5-port mesh router with three virtual channels, credit flow control and
   a 2-cycle hop, and network interfaces that add no cycle at zero load.
 
-`make pnr` is built, but only eight of its units have been laid out and one
+`make pnr` is built, but only nine of its units have been laid out and one
 of them misses setup (see the known issues), so no release is tagged.
 
 ## Running
@@ -193,6 +193,7 @@ no logic cell in its 2 um halo.
 | cmg_gate_ctl | whole | 40 | 4.7 | +410.7 | +8.9 | +442.7 | +9.9 | 0 | 0 |
 | cmg_slice_merge | whole | 35 | 3.7 | +275.5 | +6.8 | +379.9 | +11.2 | 0 | 0 |
 | cmg_noc_input | router submodule | 7,095 | 1,036.1 | -82.2 | +11.4 | +197.7 | +13.4 | 0 | 0 |
+| cmg_noc_output | router submodule, 30% utilization | 2,180 | 258.0 | +112.1 | +19.6 | +299.8 | +18.1 | 0 | 0 |
 
 `make pnr` lists every unit and how it goes. Most go whole at the small
 preset, the barrier among them. The router goes as cmg_noc_input and
@@ -215,7 +216,7 @@ failing CI.
 | item | kind | reason |
 |---|---|---|
 | cmg_noc_input layout | setup missed | -82.2 ps at the slow corner on 184 endpoints, worst from credit_ready_i[0] to pick_flit_o[152]. The path runs 552 ps through the unit from the credit inputs through the virtual-channel arbiter to the flit mux, against the 470 ps that the port budgets leave for a path straight through a unit. The whole router met setup in synthesis before placement, but that run did not time this path against layout wires. Until the RTL shortens or registers the path, the router has no passing layout |
-| make pnr | layouts not finished | the other seven units in the layout table meet every check. The other units of `PNR_UNITS` have no finished layout yet, and no gate-level test has run, so no release is tagged |
+| make pnr | layouts not finished | the other eight units in the layout table meet every check, cmg_csr and cmg_noc_ni from a run before the macro checks were added. The other units of `PNR_UNITS` have no finished layout yet, and no gate-level test has run, so no release is tagged |
 | cmg_range_home at the reduced preset | layout limit missed | 60,510 cells at 16 entries (8 held, 8 open, 8 slots) per domain by `SYNTH_PRESET=CmgCfgReduced syn/run_synth.sh cmg_range_home`, past the 40,000-cell limit for a layout. A held limit below 8 would leave an 8-item group waiting forever, so fewer domains or a cheaper compare is needed |
 | make synth of cmg_large | not rerun | `make synth SYNTH_TOP=cmg_large` stopped because the flow took the input holding registers of cmg_recovery_log (6,784 bits at 64 tiles) for a memory past its 4,096-bit limit. The registers are now a packed array, and `SYNTH_PRESET=CmgCfgLarge syn/run_synth.sh cmg_recovery_log` maps the unit alone (23,453 cells, +756.2 ps). The whole large build has not been synthesized again |
 | formal proofs of the range home, and unbounded proofs of the waiter and AMO unit | checks not built | no range-home harness was finished, and the waiter (14 and 12 cycles) and AMO (7 cycles) proofs are bounded because their induction did not close in time; the unit benches and the reference model check these properties in simulation |

@@ -171,9 +171,10 @@ Architecture
      - The range home is hardened at 2 domains, and the estimates are
        corrected.
      - syn/run_synth.sh cmg_range_home measured 254,951 cells at 4 domains,
-       about three times the estimate, and 60,510 at the reduced preset
-       (16 entries per domain), still past the layout limit; make pnr of the
-       range home is not run yet
+       about three times the estimate. The reduced preset builds 2 domain
+       banks of 16 entries, where the named domains of a slice share banks,
+       and maps to 33,935 cells (range_alias checks the sharing); make pnr
+       PNR_UNIT=cmg_range_home lays it out
 
 Later changes
 =============

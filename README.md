@@ -240,8 +240,8 @@ failing CI.
 
 | item | kind | reason |
 |---|---|---|
-| make pnr | layouts not finished | the units in the layout table marked met pass every check. cmg_amo_unit, cmg_qlock_home, cmg_recovery_log, cmg_agent_next, cmg_agent_window and cmg_waiter have no finished layout yet (the AMO unit's first run was stopped by the out-of-memory killer in detailed routing while the machine was shared), so no release is tagged |
-| cmg_noc_input layout | setup missed at the first attempt | -82.2 ps at the slow corner on 184 endpoints, worst from credit_ready_i[0] to pick_flit_o[152], a path of 552 ps straight through the unit against the 470 ps that 40% port budgets leave. These ports connect the router's two halves, and the whole router meets the period with +995 ps in `make synth`, so the SDC gives their far side 20% of the period in the halves' layouts. The second attempt is in the layout table |
+| make pnr | layouts not finished | the units in the layout table marked met pass every check. cmg_amo_unit, cmg_qlock_home, cmg_recovery_log, cmg_agent_next, cmg_agent_window, cmg_waiter and cmg_range_home have no finished layout yet (the AMO unit's first run was stopped by the out-of-memory killer in detailed routing while the machine was shared, and the range home's run had not finished), cmg_noc_input has no passing one (next row), and cmg_csr's row comes from a run before its PSLVERR change, so no release is tagged |
+| cmg_noc_input layout | setup missed at the first attempt | -82.2 ps at the slow corner on 184 endpoints, worst from credit_ready_i[0] to pick_flit_o[152], a path of 552 ps straight through the unit against the 470 ps that 40% port budgets leave. These ports connect the router's two halves, and the whole router meets the period with +995 ps in `make synth`, so the SDC gives their far side 20% of the period in the halves' layouts. The second attempt, with these budgets, had not finished |
 | gate-level test of the whole netlist | not run | Icarus stopped at its 8 GB limit after 1 min 41 s compiling the 2.47 million-cell netlist of cmg_small, and about 27 GB would be needed. `make gate GATE_MODE=units` took each unit's netlist from X through reset with every control output known afterwards (cmg_csr after its PSLVERR change, on a netlist of the unit alone), and `dv/gate/tb_gate.sv` (acquire, handoff, AMOs, a two-member barrier) passes on the RTL only |
 | make synth figures | RTL moved since | both builds were synthesized before the range home's answer queue became its own module and before the PSLVERR change of cmg_csr; cmg_csr alone after the change maps to +214.7 ps (`make synth SYNTH_TOP=cmg_csr`) |
 | range home proofs | bounded | range_overlap, range_group and range_order are bounded at 16, 14 and 15 cycles, which reach a two-item grant and a refused overlap but neither a wake pass nor the capacity block. The range bench checks these with the same properties as concurrent SVA and with its own model, and the top-level tests with the reference model |

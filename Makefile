@@ -120,7 +120,7 @@ gate:
 # outside CI: stock ASAP7 layout of the distinct units of the small build, one after
 # another, each in $(BUILD)/pnr/<unit>. A unit past 40,000 cells goes at the reduced
 # preset or as its submodules.
-PNR_UNITS = cmg_csr cmg_recovery_log cmg_noc_ni cmg_noc_ni_slice cmg_noc_input cmg_noc_output \
+PNR_UNITS = cmg_csr cmg_recovery_log cmg_noc_ni cmg_noc_ni_slice cmg_noc_router \
             cmg_axi_sub cmg_gate_ctl cmg_recovery cmg_agent_next cmg_agent_msg cmg_agent_window \
             cmg_slice_local cmg_slice_merge \
             cmg_slice_errors cmg_amo_unit cmg_qlock_home cmg_barrier cmg_waiter cmg_range_home
@@ -129,7 +129,6 @@ PNR_UNIT ?= $(PNR_UNITS)
 PNR_MODULE_cmg_noc_ni_slice = cmg_noc_ni
 PNR_PARAMS_cmg_noc_ni_slice = HasSlice=1
 PNR_UTILIZATION_cmg_noc_ni = 12
-PNR_UTILIZATION_cmg_noc_output = 30
 PNR_PARAMS_cmg_waiter = Cfg=cmg_pkg::CmgCfgReduced
 PNR_PARAMS_cmg_range_home = Cfg=cmg_pkg::CmgCfgReduced
 

@@ -30,22 +30,3 @@ set_input_delay -max $max_io_delay -clock clk {*}$reference_args $inputs
 set_input_delay -min $min_input_delay -clock clk {*}$reference_args $inputs
 set_output_delay -max $max_io_delay -clock clk {*}$reference_args [all_outputs]
 set_output_delay -min $min_output_delay -clock clk {*}$reference_args [all_outputs]
-
-# router halves
-# cmg_noc_input and cmg_noc_output are laid out apart, and the ports below
-# connect them inside one router, whose whole netlist meets the period with
-# about 1 ns of slack (make synth). Their far side is the sibling half's few
-# gates next to a flop, so it gets 20% of the period instead of 40%.
-set design_name [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : ""}]
-set sibling_delay [expr {$clk_period * 0.2}]
-if {$design_name eq "cmg_noc_input"} {
-  set_input_delay -max $sibling_delay -clock clk {*}$reference_args \
-    [get_ports {credit_ready_i* granted_i*}]
-  set_output_delay -max $sibling_delay -clock clk {*}$reference_args [get_ports pick_*]
-}
-if {$design_name eq "cmg_noc_output"} {
-  set_input_delay -max $sibling_delay -clock clk {*}$reference_args \
-    [get_ports {req_i* vc_i* flit_i*}]
-  set_output_delay -max $sibling_delay -clock clk {*}$reference_args \
-    [get_ports {grant_o* credit_ready_o*}]
-}

@@ -42,6 +42,7 @@ module tb_noc;
   cmg_link_t   router_in       [  NumNodes][NumPorts];
   cmg_link_t   router_out      [  NumNodes][NumPorts];
   cmg_credit_t router_credit_in[  NumNodes][NumPorts];
+  logic        mesh_idle       [  NumNodes];
 
   tb_noc_mesh #(
       .Cfg(Cfg)
@@ -56,7 +57,8 @@ module tb_noc;
       .sink_flit_o       (sink_flit),
       .router_in_o       (router_in),
       .router_out_o      (router_out),
-      .router_credit_in_o(router_credit_in)
+      .router_credit_in_o(router_credit_in),
+      .idle_o            (mesh_idle)
   );
 
   // clock and cycle count
@@ -127,6 +129,11 @@ module tb_noc;
     return (int'(vc) * 256 + src_endpoint) * 256 + dst_endpoint;
   endfunction
 
+  function automatic int source_key(int kind, int src, int dst);
+    return flow_key(source_class(kind), endpoint(src, kind >= SrcSliceFwd),
+                    endpoint(dst, kind == SrcAgentReq));
+  endfunction
+
   function automatic cmg_flit_t make_flit(int kind, int src, int dst);
     cmg_flit_t flit;
     for (int word = 0; word < (ReqPayloadW + 31) / 32; word++) begin
@@ -174,6 +181,8 @@ module tb_noc;
   int unsigned eject_log        [         $];
   int          log_kind;
   int          log_node;
+  bit          record_latency;
+  int unsigned latency_of       [int];
 
   task automatic fail(string reason);
     errors++;
@@ -202,16 +211,7 @@ module tb_noc;
             if (flit != src_flit[kind][node]) begin
               fail("source model out of step");
             end
-            key = flow_key(
-              source_class(
-                kind
-              ),
-              endpoint(
-                node, kind >= SrcSliceFwd
-              ),
-              endpoint(
-                int'(flit.hdr.dst.y) * MeshX + int'(flit.hdr.dst.x), kind == SrcAgentReq)
-            );
+            key = source_key(kind, node, int'(flit.hdr.dst.y) * MeshX + int'(flit.hdr.dst.x));
             expect_q[key].push_back(flit);
             expect_cycle[key].push_back(cycle);
             sent++;
@@ -282,6 +282,12 @@ module tb_noc;
             latency_sum += last_latency;
             if (last_latency > latency_max) begin
               latency_max = last_latency;
+            end
+            if (record_latency) begin
+              if (latency_of.exists(key)) begin
+                fail($sformatf("second flit of flow %0h in one latency run", key));
+              end
+              latency_of[key] = last_latency;
             end
             received++;
             received_class[vc]++;
@@ -478,58 +484,257 @@ module tb_noc;
              latency_sum / received, (latency_sum * 100 / received) % 100, latency_max);
   endtask
 
-  // zero-load latency, one flit in the network at a time
+  // zero-load latency, in rounds of flits whose XY paths share no router port or link
+  localparam int unsigned NumResources = NumNodes * NumPorts * 2;
+  localparam int unsigned MaxHops = MeshX + MeshY - 2;
+  localparam int unsigned RoundLimit = 100;
+  localparam int unsigned IdleLimit = 20;
+
+  typedef struct packed {
+    int kind;
+    int src;
+    int dst;
+  } pair_t;
+
+  typedef int resource_q_t[$];
+
   int lat_min  [int];
   int lat_max  [int];
   int lat_count[int];
+  int measured;
 
-  task automatic one_flit(int kind, int src, int dst);
-    int unsigned count_before;
+  function automatic pair_t make_pair(int kind, int src, int dst);
+    pair_t pair;
+    pair.kind = kind;
+    pair.src  = src;
+    pair.dst  = dst;
+    return pair;
+  endfunction
+
+  // an input or output port of a router; a link is named by both of its ends
+  function automatic int resource(int node, int port, bit is_output);
+    return (node * NumPorts + port) * 2 + int'(is_output);
+  endfunction
+
+  function automatic string resource_name(int index);
+    return $sformatf("%s port %0d of node %0d", index % 2 != 0 ? "output" : "input",
+                     (index / 2) % NumPorts, index / (2 * NumPorts));
+  endfunction
+
+  function automatic int neighbour(int node, int port);
+    case (port)
+      PortNorth: return node - MeshX;
+      PortEast: return node + 1;
+      PortSouth: return node + MeshX;
+      default: return node - 1;
+    endcase
+  endfunction
+
+  function automatic int facing_port(int port);
+    return (port + 1) % 4 + 1;
+  endfunction
+
+  // every port the flit uses under XY routing, from injection to ejection
+  function automatic resource_q_t xy_path(int src, int dst);
+    resource_q_t path;
+    cmg_node_t target;
+    int node;
+    int out;
+    target   = '0;
+    target.x = CoordW'(node_x(dst));
+    target.y = CoordW'(node_y(dst));
+    node     = src;
+    path.push_back(resource(node, PortLocal, 1'b0));
+    out = xy_port(node, target);
+    while (out != PortLocal && path.size() <= 2 * MaxHops) begin
+      path.push_back(resource(node, out, 1'b1));
+      node = neighbour(node, out);
+      path.push_back(resource(node, facing_port(out), 1'b0));
+      out = xy_port(node, target);
+    end
+    path.push_back(resource(node, PortLocal, 1'b1));
+    return path;
+  endfunction
+
+  function automatic bit all_idle();
+    foreach (mesh_idle[node]) begin
+      if (!mesh_idle[node]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // the pack below is checked again here, independently of how it was built
+  task automatic check_round(pair_t round[$]);
+    int owner[int];
+    foreach (round[index]) begin
+      resource_q_t path;
+      path = xy_path(round[index].src, round[index].dst);
+      if (path.size() != 2 * (hops(round[index].src, round[index].dst) + 1)) begin
+        fail($sformatf("XY path from node %0d to %0d has %0d ports", round[index].src,
+                       round[index].dst, path.size()));
+      end
+      foreach (path[step]) begin
+        if (owner.exists(path[step])) begin
+          fail($sformatf(
+               "flits %0d to %0d and %0d to %0d of one round share the %s",
+               round[owner[path[step]]].src,
+               round[owner[path[step]]].dst,
+               round[index].src,
+               round[index].dst,
+               resource_name(
+                   path[step]
+               )
+               ));
+        end
+        owner[path[step]] = index;
+      end
+    end
+  endtask
+
+  task automatic check_latency(pair_t pair);
+    int key;
     int h;
     int expected;
-    count_before = received;
-    queue_flit(kind, src, dst);
-    while (received == count_before) begin
-      @(posedge clk);
+    int unsigned latency;
+    key = source_key(pair.kind, pair.src, pair.dst);
+    if (!latency_of.exists(key)) begin
+      fail($sformatf("no latency measured from node %0d to %0d, source %0d", pair.src, pair.dst,
+                     pair.kind));
     end
-    h = hops(src, dst);
+    latency = latency_of[key];
+    latency_of.delete(key);
+    h = hops(pair.src, pair.dst);
     expected = 2 * (h + 1);
     if (!lat_count.exists(h)) begin
-      lat_min[h]   = last_latency;
-      lat_max[h]   = last_latency;
+      lat_min[h]   = latency;
+      lat_max[h]   = latency;
       lat_count[h] = 0;
     end
-    if (last_latency < lat_min[h]) lat_min[h] = last_latency;
-    if (last_latency > lat_max[h]) lat_max[h] = last_latency;
+    if (latency < lat_min[h]) lat_min[h] = latency;
+    if (latency > lat_max[h]) lat_max[h] = latency;
     lat_count[h]++;
-    if (last_latency != expected) begin
+    measured++;
+    if (latency != expected) begin
       fail($sformatf(
            "zero-load latency %0d from node %0d to %0d, expected %0d",
-           last_latency,
-           src,
-           dst,
+           latency,
+           pair.src,
+           pair.dst,
            expected
            ));
     end
-    @(posedge clk);
+  endtask
+
+  // start from an idle mesh, send the round at once, and wait for every flit
+  task automatic latency_round(pair_t round[$]);
+    int waited;
+    int unsigned target;
+    check_round(round);
+    waited = 0;
+    while (!all_idle() || pending_sources() != 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > IdleLimit) begin
+        fail("mesh not idle before a latency round");
+      end
+    end
+    target = received + round.size();
+    foreach (round[index]) begin
+      queue_flit(round[index].kind, round[index].src, round[index].dst);
+    end
+    waited = 0;
+    while (received != target) begin
+      @(posedge clk);
+      waited++;
+      if (waited > RoundLimit) begin
+        fail($sformatf(
+             "latency round delivered %0d of %0d flits in %0d cycles",
+             received + round.size() - target,
+             round.size(),
+             RoundLimit
+             ));
+      end
+    end
+    foreach (round[index]) begin
+      check_latency(round[index]);
+    end
   endtask
 
   task automatic test_latency();
-    // one flit at a time never waits, so the monitor only costs run time here
+    pair_t pairs[$];
+    pair_t pending[$];
+    pair_t round[$];
+    pair_t rest[$];
+    bit claimed[NumResources];
+    int rounds;
+    int unsigned first_cycle;
+    // many flits at once never wait, so the monitor only costs run time here
     monitor_on = 1'b0;
     inject_rate = 100;
     slice_ready_rate = 100;
+    record_latency = 1'b1;
+    measured = 0;
+
+    // every ordered pair of agents, and every agent with every slice in each class
     for (int src = 0; src < NumNodes; src++) begin
       for (int dst = 0; dst < NumNodes; dst++) begin
-        one_flit(SrcAgentRsp, src, dst);
+        pairs.push_back(make_pair(SrcAgentRsp, src, dst));
       end
       for (int slice = 0; slice < NumSlices; slice++) begin
-        one_flit(SrcAgentReq, src, slice_at[slice]);
-        one_flit(SrcSliceFwd, slice_at[slice], src);
-        one_flit(SrcSliceRsp, slice_at[slice], src);
+        pairs.push_back(make_pair(SrcAgentReq, src, slice_at[slice]));
+        pairs.push_back(make_pair(SrcSliceFwd, slice_at[slice], src));
+        pairs.push_back(make_pair(SrcSliceRsp, slice_at[slice], src));
       end
     end
-    $display("zero-load latency, injection handshake to ejection valid");
+
+    // longest paths first, which packs the rounds tighter
+    for (int h = MaxHops; h >= 0; h--) begin
+      foreach (pairs[index]) begin
+        if (hops(pairs[index].src, pairs[index].dst) == h) begin
+          pending.push_back(pairs[index]);
+        end
+      end
+    end
+
+    // greedy pack, each pass takes every pending flit whose ports are still free
+    first_cycle = cycle;
+    rounds = 0;
+    while (pending.size() != 0) begin
+      round.delete();
+      rest.delete();
+      for (int index = 0; index < NumResources; index++) begin
+        claimed[index] = 1'b0;
+      end
+      foreach (pending[index]) begin
+        resource_q_t path;
+        bit free;
+        path = xy_path(pending[index].src, pending[index].dst);
+        free = 1'b1;
+        foreach (path[step]) begin
+          if (claimed[path[step]]) free = 1'b0;
+        end
+        if (free) begin
+          foreach (path[step]) begin
+            claimed[path[step]] = 1'b1;
+          end
+          round.push_back(pending[index]);
+        end else begin
+          rest.push_back(pending[index]);
+        end
+      end
+      pending = rest;
+      latency_round(round);
+      rounds++;
+    end
+    record_latency = 1'b0;
+
+    if (measured != pairs.size() || latency_of.size() != 0) begin
+      fail($sformatf("%0d latencies checked of %0d pairs, %0d left over", measured, pairs.size(),
+                     latency_of.size()));
+    end
+    $display("zero-load latency of %0d pairs in %0d rounds, %0d cycles", pairs.size(), rounds,
+             cycle - first_cycle);
+    $display("injection handshake to ejection valid");
     $display("  hops  flits  expected  min  max");
     foreach (lat_count[h]) begin
       $display("  %4d  %5d  %8d  %3d  %3d", h, lat_count[h], 2 * (h + 1), lat_min[h], lat_max[h]);
@@ -695,6 +900,7 @@ module tb_noc;
     end
     log_node = -1;
     log_kind = -1;
+    record_latency = 1'b0;
     monitor_on = 1'b1;
     inject_rate = 100;
     slice_ready_rate = 100;

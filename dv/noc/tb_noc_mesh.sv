@@ -17,7 +17,8 @@ module tb_noc_mesh
     output cmg_flit_t   sink_flit_o       [  NumSinks][NumNodes],
     output cmg_link_t   router_in_o       [  NumNodes][NumPorts],
     output cmg_link_t   router_out_o      [  NumNodes][NumPorts],
-    output cmg_credit_t router_credit_in_o[  NumNodes][NumPorts]
+    output cmg_credit_t router_credit_in_o[  NumNodes][NumPorts],
+    output logic        idle_o            [  NumNodes]
 );
 
   // source and sink kinds, shared with the testbench top
@@ -202,6 +203,34 @@ module tb_noc_mesh
         + int'(credit_out[node][PortLocal][ClassRsp])
         + int'(u_router.gen_input[PortLocal].u_input.u_rsp_buffer.count_q) == int'(Cfg.vc_depth))
     else $error("response credits not conserved from the NI at node %0d", node);
+
+    // idle: no flit buffered or on a link, and every credit back at its counter
+    logic [NumPorts-1:0] port_idle;
+    logic                queue_idle;
+
+    for (genvar port = 0; port < NumPorts; port++) begin : gen_port_idle
+      assign port_idle[port] = !router_out[node][port].valid
+          && credit_out[node][port] == '0
+          && u_router.gen_input[port].u_input.u_req_buffer.count_q == '0
+          && u_router.gen_input[port].u_input.u_fwd_buffer.count_q == '0
+          && u_router.gen_input[port].u_input.u_rsp_buffer.count_q == '0
+          && int'(u_router.gen_output[port].u_output.credit_q[ClassReq]) == int'(Cfg.vc_depth)
+          && int'(u_router.gen_output[port].u_output.credit_q[ClassFwd]) == int'(Cfg.vc_depth)
+          && int'(u_router.gen_output[port].u_output.credit_q[ClassRsp]) == int'(Cfg.vc_depth);
+    end
+
+    if (HasSlice) begin : gen_queue_idle
+      assign queue_idle = u_ni.gen_slice_queue.u_req_queue.count_q == '0;
+    end else begin : gen_no_queue
+      assign queue_idle = 1'b1;
+    end
+
+    assign idle_o[node] = &port_idle && queue_idle
+        && !router_in[node][PortLocal].valid
+        && credit_in[node][PortLocal] == '0
+        && int'(u_ni.credit_q[ClassReq]) == int'(Cfg.vc_depth)
+        && int'(u_ni.credit_q[ClassFwd]) == int'(Cfg.vc_depth)
+        && int'(u_ni.credit_q[ClassRsp]) == int'(Cfg.vc_depth);
 
     if (HasSlice) begin : gen_queue_check
       assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -101,6 +101,20 @@ third build, ``top_reduced``, whose home slices have 16 sets of 2 ways, and
 top_random_locks_reduced runs on it until at least 1,000 ACQs have been
 NACKed and retried.
 
+The network latency tests (noc_small_latency, noc_large_latency) send one
+response for every ordered pair of agents, a node to itself included, a
+request from every agent to every slice, and a forward and a response from
+every slice to every agent. That is 352 flits on the 4x4 mesh and 5,632 on the 8x8
+mesh. Flits whose XY paths share no router input port, output port or link
+cannot meet, so the bench packs the flits greedily, longest path first, into
+rounds of disjoint paths. It computes every path from the XY rule itself and
+checks each round for disjointness before sending it. A round is sent only
+when the mesh is idle, with every buffer empty and every credit returned,
+and every flit in it must arrive exactly 2(h + 1) cycles after its injection
+handshake. The test fails on any flit that is late, early or never measured.
+Each test prints its round count, which is 50 rounds (505 cycles) on the 4x4
+mesh and 254 rounds (4,581 cycles) on the 8x8 mesh in make test.
+
 The following tests cover the range home's PURGE pass, the barrier's tag RAM
 (later cases 7 and 9 of the design review), the reset value of ARG0 and ARG1,
 the launches that a window refuses, and the reads of WAIT_SUM, WAIT_MAX and the

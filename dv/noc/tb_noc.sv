@@ -33,6 +33,7 @@ module tb_noc;
 
   logic        clk;
   logic        rst_n;
+  logic        mesh_idle;
   logic        src_valid       [NumSources][NumNodes];
   logic        src_ready       [NumSources][NumNodes];
   cmg_flit_t   src_flit        [NumSources][NumNodes];
@@ -42,7 +43,6 @@ module tb_noc;
   cmg_link_t   router_in       [  NumNodes][NumPorts];
   cmg_link_t   router_out      [  NumNodes][NumPorts];
   cmg_credit_t router_credit_in[  NumNodes][NumPorts];
-  logic        mesh_idle       [  NumNodes];
 
   tb_noc_mesh #(
       .Cfg(Cfg)
@@ -517,16 +517,20 @@ module tb_noc;
   endfunction
 
   function automatic string resource_name(int index);
-    return $sformatf("%s port %0d of node %0d", index % 2 != 0 ? "output" : "input",
-                     (index / 2) % NumPorts, index / (2 * NumPorts));
+    return $sformatf(
+        "%s port %0d of node %0d",
+        index % 2 != 0 ? "output" : "input",
+        (index / 2) % NumPorts,
+        index / (2 * NumPorts)
+    );
   endfunction
 
   function automatic int neighbour(int node, int port);
     case (port)
       PortNorth: return node - MeshX;
-      PortEast: return node + 1;
+      PortEast:  return node + 1;
       PortSouth: return node + MeshX;
-      default: return node - 1;
+      default:   return node - 1;
     endcase
   endfunction
 
@@ -556,22 +560,19 @@ module tb_noc;
     return path;
   endfunction
 
-  function automatic bit all_idle();
-    foreach (mesh_idle[node]) begin
-      if (!mesh_idle[node]) return 1'b0;
-    end
-    return 1'b1;
-  endfunction
-
-  // the pack below is checked again here, independently of how it was built
+  // every port of a round has one owner, counted afresh apart from the pack
   task automatic check_round(pair_t round[$]);
     int owner[int];
     foreach (round[index]) begin
       resource_q_t path;
       path = xy_path(round[index].src, round[index].dst);
       if (path.size() != 2 * (hops(round[index].src, round[index].dst) + 1)) begin
-        fail($sformatf("XY path from node %0d to %0d has %0d ports", round[index].src,
-                       round[index].dst, path.size()));
+        fail($sformatf(
+             "XY path from node %0d to %0d has %0d ports",
+             round[index].src,
+             round[index].dst,
+             path.size()
+             ));
       end
       foreach (path[step]) begin
         if (owner.exists(path[step])) begin
@@ -598,8 +599,8 @@ module tb_noc;
     int unsigned latency;
     key = source_key(pair.kind, pair.src, pair.dst);
     if (!latency_of.exists(key)) begin
-      fail($sformatf("no latency measured from node %0d to %0d, source %0d", pair.src, pair.dst,
-                     pair.kind));
+      fail($sformatf(
+           "no latency measured from node %0d to %0d, source %0d", pair.src, pair.dst, pair.kind));
     end
     latency = latency_of[key];
     latency_of.delete(key);
@@ -631,7 +632,7 @@ module tb_noc;
     int unsigned target;
     check_round(round);
     waited = 0;
-    while (!all_idle() || pending_sources() != 0) begin
+    while (!mesh_idle || pending_sources() != 0) begin
       @(posedge clk);
       waited++;
       if (waited > IdleLimit) begin
@@ -668,14 +669,14 @@ module tb_noc;
     bit claimed[NumResources];
     int rounds;
     int unsigned first_cycle;
-    // many flits at once never wait, so the monitor only costs run time here
+    // flits of a round never meet, so the monitor only costs run time here
     monitor_on = 1'b0;
     inject_rate = 100;
     slice_ready_rate = 100;
     record_latency = 1'b1;
     measured = 0;
 
-    // every ordered pair of agents, and every agent with every slice in each class
+    // agent to agent in both directions and to itself, agent to slice, slice to agent
     for (int src = 0; src < NumNodes; src++) begin
       for (int dst = 0; dst < NumNodes; dst++) begin
         pairs.push_back(make_pair(SrcAgentRsp, src, dst));
@@ -729,8 +730,12 @@ module tb_noc;
     record_latency = 1'b0;
 
     if (measured != pairs.size() || latency_of.size() != 0) begin
-      fail($sformatf("%0d latencies checked of %0d pairs, %0d left over", measured, pairs.size(),
-                     latency_of.size()));
+      fail($sformatf(
+           "%0d latencies checked of %0d pairs, %0d left over",
+           measured,
+           pairs.size(),
+           latency_of.size()
+           ));
     end
     $display("zero-load latency of %0d pairs in %0d rounds, %0d cycles", pairs.size(), rounds,
              cycle - first_cycle);

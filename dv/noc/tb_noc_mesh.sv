@@ -18,7 +18,7 @@ module tb_noc_mesh
     output cmg_link_t   router_in_o       [  NumNodes][NumPorts],
     output cmg_link_t   router_out_o      [  NumNodes][NumPorts],
     output cmg_credit_t router_credit_in_o[  NumNodes][NumPorts],
-    output logic        idle_o            [  NumNodes]
+    output logic        idle_o
 );
 
   // source and sink kinds, shared with the testbench top
@@ -54,6 +54,11 @@ module tb_noc_mesh
   assign router_in_o        = router_in;
   assign router_out_o       = router_out;
   assign router_credit_in_o = credit_in;
+
+  // every node idle, for the zero-load latency rounds
+  logic [NumNodes-1:0] node_idle;
+
+  assign idle_o = &node_idle;
 
   for (genvar node = 0; node < NumNodes; node++) begin : gen_node
     localparam int unsigned X = node % Cfg.mesh_x;
@@ -225,7 +230,7 @@ module tb_noc_mesh
       assign queue_idle = 1'b1;
     end
 
-    assign idle_o[node] = &port_idle && queue_idle
+    assign node_idle[node] = &port_idle && queue_idle
         && !router_in[node][PortLocal].valid
         && credit_in[node][PortLocal] == '0
         && int'(u_ni.credit_q[ClassReq]) == int'(Cfg.vc_depth)

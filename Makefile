@@ -108,6 +108,12 @@ SYNTH_TOP ?= cmg_large
 synth:
 	bash syn/synth.sh $(SYNTH_TOP) $(BUILD)/synth
 
+# outside CI: OpenSTA on the netlists that make synth left for SYNTH_TOP, linked whole
+# (or around the nodes listed in STA_NODES), for the paths that cross units
+.PHONY: sta
+sta:
+	bash syn/sta_whole.sh $(BUILD)/synth/$(SYNTH_TOP) $(BUILD)/sta/$(SYNTH_TOP)
+
 # outside CI: the gate-level checks of dv/gate in Icarus on the netlists that make synth
 # left for cmg_small, GATE_MODE units (each unit alone through reset), whole (tb_gate on
 # the whole netlist), all (both) or rtl (tb_gate on the RTL in Verilator)

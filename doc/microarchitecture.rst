@@ -1263,8 +1263,8 @@ Each delay counts from the clock at a flop of the unit (``-reference_pin``),
 because the flop on the far side sits on the same balanced clock tree. Timed
 from the clock root, every input path would need hold buffers worth the
 whole insertion delay at the slow corner, about 180 ps, and the flow stops at
-its buffer limit. A path that crosses units is timed against these budgets
-on each side, never whole.
+its buffer limit. In the unit jobs a path that crosses units is timed
+against these budgets on each side, and ``make sta`` times it whole.
 
 Whole builds
 ------------
@@ -1281,7 +1281,8 @@ ABC area script (``ABC_AREA = 1``), a single pass, because the speed script
 had not finished cmg_waiter after 68 minutes. OpenSTA times every job at the
 slow corner with an ideal clock and before placement, with the units of the
 top's job left as black boxes. A path between the glue and a unit is
-therefore timed on the unit's side only. ``syn/synth_summary.py`` prints the
+therefore timed on the unit's side only, and ``make sta`` (below) times it
+whole. ``syn/synth_summary.py`` prints the
 cells of every module and of the whole and the worst setup slack, and fails
 on a missing report section or a line it cannot parse.
 ``syn/run_synth.sh <unit>`` runs the same config on one unit, with small
@@ -1315,6 +1316,69 @@ reset synchronizers.
 ``make synth SYNTH_TOP=cmg_large`` does not finish. At the large preset
 cmg_recovery_log keeps a 6,784-bit array in flops, and the flow refuses any
 memory past 4,096 bits that is not behind ``cmg_ram_1r1w``.
+
+Paths between units
+-------------------
+
+``make sta`` (``syn/sta_whole.sh``) links the netlists that ``make synth``
+left for ``SYNTH_TOP``, the top's glue with every unit in its place, and
+times the build with OpenSTA at the slow corner. It reads the same SDC, whose
+clock and port delays then apply at the top's own ports only. A path crosses
+units when it passes a port of a unit instance, because no job of ``make
+synth`` times such a path whole. Every net at a unit port is followed from
+its driver to its loads, and a load on the other side of a unit boundary
+from the driver is passed by crossing paths only. Its slack is therefore the
+worst of those paths, and the load with the least slack picks the worst
+crossing path, which OpenSTA then traces in full. The script prints the
+worst setup slack of the build and of the crossing paths, once with the port
+delays and once between registers only (ports cut), each with its start, end
+and the units it passes. It fails on a missing netlist, a link error, a line
+it cannot parse or a missing section.
+
+The output gate of the reset synchronizer drives every flop on rst_ni
+(76,533 pins in cmg_small) without buffers until layout builds its tree,
+which gives it several nanoseconds of delay. Its timing arcs are disabled,
+since the unit jobs see the same reset as an ideal port.
+
+cmg_small whole needs about 7.4 GB before the crossing paths are traced,
+which is close to the script's limit of 8 GB (``STA_MEMORY_KB``) and more
+than a shared machine could spare. ``STA_NODES`` keeps the tile agents,
+routers and slices of the nodes listed and leaves the units of the others as
+empty modules with the same ports. The glue, cmg_csr and cmg_recovery_log
+stay whole. ``STA_NODES="4 5" make sta SYNTH_TOP=cmg_small`` times node 4 (a
+tile node) and node 5 (a slice node next to it) in 2 min 25 s and 2.3 GB:
+
+================  ==================  ==================================================
+pass              worst crossing      path
+================  ==================  ==================================================
+port delays       +299.2 ps           wait_ack_i to axi_rsp_o through cmg_tile_agent
+registers only    +608.4 ps           read pointer of the cmg_qlock_home answer queue,
+                                      through the slice's response merge, the NI's
+                                      class arbiter and the merge's ready back to
+                                      the episode queue of cmg_barrier (42 levels)
+================  ==================  ==================================================
+
+The port-delay figure is also the worst path of the nodes timed, and no
+crossing path fails. Between registers, the worst crossing slack at the
+ports of each unit is:
+
+================  ============  ============
+unit              into          out of
+================  ============  ============
+cmg_tile_agent    +927.6 ps     +1,018.0 ps
+cmg_noc_router    +864.7 ps     +1,493.2 ps
+cmg_range_home    +830.2 ps     +646.7 ps
+cmg_waiter        +868.8 ps     +690.6 ps
+cmg_barrier       +608.4 ps     +893.0 ps
+cmg_amo_unit      +883.9 ps     +643.3 ps
+cmg_qlock_home    +883.0 ps     +608.4 ps
+cmg_csr           +1,603.4 ps   +1,603.4 ps
+cmg_recovery_log  +1,603.4 ps   +1,603.4 ps
+================  ============  ============
+
+A barrier answer whose tag comes from the tag RAM read data passes the
+slice's response merge and the NI into the router in the same cycle. It is
+one of the paths out of cmg_barrier, none of which has less than +893.0 ps.
 
 Unit layouts
 ------------

@@ -41,6 +41,7 @@ test -n "$libs" || { echo "sta: no slow-corner liberty files from the flow"; exi
 
 # OpenSTA is stopped at 8 GB and after two hours.
 ulimit -v "${STA_MEMORY_KB:-8000000}"
+rm -f "$out"/{whole,crossing,internal}.rpt "$out/summary.txt"
 status=0
 STA_LIBS=$libs STA_NETLISTS="${netlists[*]}" STA_TOP=$top STA_UNITS="$units" \
   STA_SDC=$root/syn/orfs/constraints.sdc STA_REPORTS=$out \
@@ -56,7 +57,11 @@ fi
 
 # Every line of the log must be known, and every section present.
 number='-?[0-9]+\.[0-9]'
-known="^reset [^ ]+ [0-9]+\$|^whole setup $number tns $number failing [0-9]+\$|^(crossing|internal) setup $number whole $number nets [0-9]+ failing [0-9]+\$|^(crossing|internal) unit [^ ]+ (in|out) $number\$|^(whole|crossing|internal) $number [^ ]+ -> [^ ]+ via "
+known="^reset [^ ]+ [0-9]+\$"
+known+="|^whole setup $number tns $number failing [0-9]+\$"
+known+="|^(crossing|internal) setup $number whole $number nets [0-9]+ failing [0-9]+\$"
+known+="|^(crossing|internal) unit [^ ]+ (in|out) $number\$"
+known+="|^(whole|crossing|internal) $number [^ ]+ -> [^ ]+ via "
 unknown=$(grep -vE "$known" "$out/sta.log" || true)
 if [ -n "$unknown" ]; then
   echo "$unknown" | head -20
@@ -71,5 +76,9 @@ for report in whole crossing internal; do
   grep -q 'slack' "$out/$report.rpt" || { echo "sta $top: no slack in $out/$report.rpt"; exit 1; }
 done
 cp "$out/sta.log" "$out/summary.txt"
-echo "sta $top: $usage" >> "$out/summary.txt"
+echo "sta $top: ${STA_NODES:+units of nodes $STA_NODES only, }$usage" >> "$out/summary.txt"
 cat "$out/summary.txt"
+if grep -qE '^(whole|crossing|internal) setup -' "$out/summary.txt"; then
+  echo "sta $top: negative setup slack"
+  exit 2
+fi

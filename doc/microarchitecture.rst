@@ -1359,7 +1359,8 @@ registers only    +608.4 ps           read pointer of the cmg_qlock_home answer 
 ================  ==================  ==================================================
 
 The port-delay figure is also the worst path of the nodes timed, and no
-crossing path fails. Between registers, the worst crossing slack at the
+crossing path fails. ``STA_NODES="0 9 10"``, a corner tile node and the
+other slice node with its neighbour, gives the same figures. Between registers, the worst crossing slack at the
 ports of each unit is:
 
 ================  ============  ============

@@ -1,5 +1,6 @@
 # sta -no_init -no_splash -exit syn/sta_whole.tcl, with STA_LIBS, STA_NETLISTS, STA_TOP,
 # STA_SDC, STA_UNITS and STA_REPORTS in the environment
+
 # the platform's liberty has timing groups on output pins, which are ignored
 suppress_msg 1212
 foreach lib $::env(STA_LIBS) {

@@ -24,15 +24,15 @@ run_one() {
     rm -f "$build/coverage/$name.dat"
     coverage=("+verilator+coverage+file+$build/coverage/$name.dat")
   fi
-  local start=$SECONDS
-  timeout 1800 "$exe" "$@" "${coverage[@]}" > "$log" 2>&1
-  local rc=$?
-  local seconds=$((SECONDS - start))
+  local TIMEFORMAT='%0R %0U %0S' rc seconds user system
+  { time timeout 1800 "$exe" "$@" "${coverage[@]}" > "$log" 2>&1; } 2> "$logs/$name.time"
+  rc=$?
+  read -r seconds user system < "$logs/$name.time"
   if [ $rc -eq 0 ] && [ "$(grep -v '^- ' "$log" | grep -c '^TEST PASSED')" -ge 1 ] \
     && ! grep -q 'TEST FAILED' "$log"; then
-    echo "PASS $name ($seconds s)"
+    echo "PASS $name ($seconds s, cpu $((user + system)) s)"
   else
-    echo "FAIL $name (exit $rc, $seconds s)"
+    echo "FAIL $name (exit $rc, $seconds s, cpu $((user + system)) s)"
   fi
 }
 export -f run_one
@@ -78,6 +78,8 @@ if [ $total -eq 0 ]; then
   echo "no tests ran"
   exit 1
 fi
+cpu=$(awk '{ sub(/.*cpu /, ""); t += $1 } END { print t + 0 }' <<< "$results")
+echo "test runs: $total, $cpu s of cpu"
 echo "known issues failing: $known_failed"
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ]

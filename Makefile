@@ -21,6 +21,14 @@ SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
             --x-assign unique --x-initial unique -O2 --build-jobs 2 --unroll-count 8 \
             -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
+# Verilator joins its C++ files into as many groups as --build-jobs, unless OUTPUT_GROUPS
+# is set. The mutant copies set 0, so that each file compiles alone and the compiler
+# cache serves every file but those of the changed module.
+OUTPUT_GROUPS ?=
+ifneq ($(OUTPUT_GROUPS),)
+GROUP_FLAGS = --output-groups $(OUTPUT_GROUPS)
+endif
+
 # line coverage and cover points in every test build, off for the mutant copies;
 # dv/coverage/coverage.vlt turns line coverage off for the testbenches
 COVERAGE ?= 1
@@ -39,7 +47,7 @@ BUILD_NAMES = $(LONG_BUILDS) $(filter-out $(LONG_BUILDS),$(shell cat $(BUILD_LIS
 # shipped builds, checked by lint and elab
 TOPS = cmg_small cmg_large
 
-.PHONY: all build test coverage lint elab model mutants formal clean $(addprefix build-,$(BUILD_NAMES)) \
+.PHONY: all build test run-tests coverage lint elab model mutants formal clean $(addprefix build-,$(BUILD_NAMES)) \
         $(addprefix lint-,$(TOPS)) $(addprefix elab-,$(TOPS))
 
 all: lint elab test
@@ -50,13 +58,20 @@ $(addprefix build-,$(BUILD_NAMES)): build-%:
 	test -n "$$line" || { echo "no build named $*"; exit 1; }; \
 	set -- $$line; name=$$1; top=$$2; flist=$$3; shift 3; \
 	mkdir -p $(BUILD)/$$name; \
-	$(VERILATOR) $(SIM_FLAGS) -f $$flist $(COVER_FILES) --top-module $$top -Mdir $(BUILD)/$$name "$$@" \
-	  > $(BUILD)/$$name/build.log 2>&1 || { tail -40 $(BUILD)/$$name/build.log; exit 1; }; \
-	echo "built $$name"
+	TIMEFORMAT='%0R %0U %0S'; \
+	{ time $(VERILATOR) $(SIM_FLAGS) -f $$flist $(COVER_FILES) --top-module $$top -Mdir $(BUILD)/$$name "$$@" $(GROUP_FLAGS) \
+	  > $(BUILD)/$$name/build.log 2>&1; } 2> $(BUILD)/$$name/build.time \
+	  || { tail -40 $(BUILD)/$$name/build.log; exit 1; }; \
+	read -r wall user system < $(BUILD)/$$name/build.time; \
+	echo "built $$name ($$wall s, cpu $$((user + system)) s)"
 
 build: $(addprefix build-,$(BUILD_NAMES))
 
 test: build
+	COVERAGE=$(COVERAGE) bash dv/run_suite.sh $(BUILD) $(TEST_LISTS)
+
+# the tests alone, on the builds that an earlier make build left
+run-tests:
 	COVERAGE=$(COVERAGE) bash dv/run_suite.sh $(BUILD) $(TEST_LISTS)
 
 # merges the coverage files that make test left and reports the RTL's line, branch and

@@ -40,7 +40,7 @@ run_one() {
   fi
   build=$(awk '{print $2}' <<< "$tline")
   args=$(cut -d' ' -f3- <<< "$tline" | sed -e "s/^$build\$//")
-  if ! make -C "$dir" "build-$build" BUILD="$dir/build" > "$log" 2>&1; then
+  if ! make -C "$dir" "build-$build" BUILD="$dir/build" OUTPUT_GROUPS=0 > "$log" 2>&1; then
     echo "$id no-build"
     return
   fi
@@ -59,6 +59,15 @@ run_one() {
   rm -rf "$dir"
 }
 export -f run_one
+
+# whole seconds of cpu in the output of the times builtin, which must run in the
+# shell that waited for the fault's commands, not in a subshell
+cpu_seconds() {
+  awk '{ for (i = 1; i <= NF; i++) { split($i, part, /[ms]/); t += part[1] * 60 + part[2] } }
+    END { printf "%d\n", t + 0.5 }' "$1"
+  rm -f "$1"
+}
+export -f cpu_seconds
 export root work
 
 rows=$(grep '^M[0-9]' "$table")
@@ -73,14 +82,28 @@ if [ -z "$rows" ]; then
   exit 1
 fi
 
-results=$(printf '%s\n' "$rows" | while IFS=$'\t' read -r id unit file line kind op old new test; do
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
-done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _)
+# The first row of each testbench runs in a first wave and the other rows after it, so
+# that the compiler cache holds every testbench before a second copy of it compiles.
+# Rows of one testbench share all C++ that their faults leave alone.
+waves=$(printf '%s\n' "$rows" | awk -F'\t' '
+  NR == FNR { sub(/#.*/, ""); if (NF) { split($0, word, " "); bench[word[1]] = word[2] }; next }
+  { b = bench[$9]; print (seen[b]++ ? 2 : 1) "\t" $0 }' <(cat "$root"/dv/*/tests.lst) -)
+
+run_wave() {
+  awk -F'\t' -v w="$1" '$1 == w' <<< "$waves" | cut -f2- \
+    | while IFS=$'\t' read -r id unit file line kind op old new test; do
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
+  done | xargs -0 -r -n 7 -P "$jobs" bash -c '
+    verdict=$(run_one "$@")
+    times > "$work/$1.times"
+    echo "$verdict (cpu $(cpu_seconds "$work/$1.times") s)"' _
+}
+results=$(run_wave 1; run_wave 2)
 printf '%s\n' "$results" | sort
 
-killed=$(grep -c ' killed$' <<< "$results")
+killed=$(awk '$2 == "killed"' <<< "$results" | grep -c .)
 bad=0
-while read -r id verdict; do
+while read -r id verdict _; do
   case $verdict in
     killed) ;;
     survived)
@@ -98,6 +121,8 @@ while read -r id verdict; do
   esac
 done <<< "$results"
 total=$(grep -c . <<< "$results")
+cpu=$(awk '{ sub(/.*cpu /, ""); t += $1 } END { print t + 0 }' <<< "$results")
+echo "mutants: $total run, $cpu s of cpu"
 echo "mutants: $killed killed of $total"
 echo "mutants: $killed killed, $bad not killed"
 [ $bad -eq 0 ]

@@ -108,9 +108,11 @@ $(addprefix elab-,$(TOPS)): elab-%:
 model:
 	$(MAKE) -C dv/murphi all reference faults
 
-# SymbiYosys proofs of dv/formal/proofs.lst, failing on any result but a pass
+# SymbiYosys proofs of dv/formal/proofs.lst, FORMAL_JOBS at a time, failing on any result but a pass
+FORMAL_JOBS ?= 1
+
 formal:
-	bash dv/formal/run.sh $(BUILD)/formal
+	FORMAL_JOBS=$(FORMAL_JOBS) bash dv/formal/run.sh $(BUILD)/formal
 
 # planted one-line faults of the enabled units, each on a copy of the RTL
 mutants:

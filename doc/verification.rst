@@ -306,8 +306,9 @@ The following must each be reached at least once by make test:
 Formal proofs
 =============
 
-make formal runs every line of ``dv/formal/proofs.lst`` with SymbiYosys and
-prints each proof's name, mode, depth, verdict and run time. Anything but a
+make formal runs every line of ``dv/formal/proofs.lst`` with SymbiYosys,
+``FORMAL_JOBS`` at a time (one unless set), and prints each proof's name,
+mode, depth, verdict, run time and CPU time. Anything but a
 pass fails the target: a counterexample, an induction that does not close
 (UNKNOWN), a tool error, and a run longer than 900 seconds
 (``FORMAL_TIMEOUT``). Yosys reads the RTL through read_slang, which takes
@@ -676,22 +677,24 @@ make model runs the models outside CI:
 Make targets
 ============
 
-============= ===============================================================
-target        runs
-============= ===============================================================
-make test     builds every line of every ``dv/*/builds.lst`` and runs every
-              line of every ``dv/*/tests.lst``, failing on any test that fails
-              and is not listed in ``dv/known_issues.lst``
-make coverage merges the coverage files left by the last make test and
-              reports the figures below; it runs no test
-make model    the Murphi models above, outside CI
-make lint     Verilator ``-Wall`` with the waivers of ``rtl/lint.vlt``, and
-              slang, on cmg_small and cmg_large
-make elab     Yosys reads the whole design of each build and fails on an
-              unintended latch, combinational loop, undriven or multiply
-              driven net
-make formal   the SymbiYosys proofs of the formal section above
-============= ===============================================================
+============== ===============================================================
+target         runs
+============== ===============================================================
+make test      builds every line of every ``dv/*/builds.lst`` and runs every
+               line of every ``dv/*/tests.lst``, failing on any test that fails
+               and is not listed in ``dv/known_issues.lst``
+make run-tests the tests of make test on the builds that an earlier make
+               build left
+make coverage  merges the coverage files left by the last make test and
+               reports the figures below; it runs no test
+make model     the Murphi models above, outside CI
+make lint      Verilator ``-Wall`` with the waivers of ``rtl/lint.vlt``, and
+               slang, on cmg_small and cmg_large
+make elab      Yosys reads the whole design of each build and fails on an
+               unintended latch, combinational loop, undriven or multiply
+               driven net
+make formal    the SymbiYosys proofs of the formal section above
+============== ===============================================================
 
 The top-level tests fall into four groups: queue locks, recovery and the
 Murphi cases (``TOP_QLOCK``), range locks and barriers (``TOP_RANGE``), far
@@ -719,6 +722,19 @@ control logic and 16 in data paths, one short of half, because the shares
 of the later draws were set from a miscount of the earlier ones.
 
 make pnr and make synth run for a release.
+
+``.ci/run`` runs make build with make lint and make elab beside it, then
+make run-tests, make formal and make mutants with make coverage beside the
+mutants. No test, proof or mutant test shares a core with another timed run,
+because their time-outs are wall-clock ones. On four cores or more, a
+quarter of them run the proofs beside the tests. Every C++ compile goes
+through ccache, with a cache that lives in a temporary folder for one run,
+so the Verilator runtime is compiled once for each set of flags and a mutant
+copy recompiles only the files that its fault changed. To that end the
+mutant copies compile every generated file on its own
+(``OUTPUT_GROUPS=0``), and the first mutant of each testbench runs before
+the others. The run ends with the CPU time of each step, the wall time, the
+core count and the total CPU time.
 
 Status
 ======

@@ -47,7 +47,7 @@ BUILD_NAMES = $(LONG_BUILDS) $(filter-out $(LONG_BUILDS),$(shell cat $(BUILD_LIS
 # shipped builds, checked by lint and elab
 TOPS = cmg_small cmg_large
 
-.PHONY: all build test run-tests coverage lint elab model mutants formal clean $(addprefix build-,$(BUILD_NAMES)) \
+.PHONY: all build long-builds other-builds test run-tests coverage lint elab model mutants formal clean $(addprefix build-,$(BUILD_NAMES)) \
         $(addprefix lint-,$(TOPS)) $(addprefix elab-,$(TOPS))
 
 all: lint elab test
@@ -66,6 +66,10 @@ $(addprefix build-,$(BUILD_NAMES)): build-%:
 	echo "built $$name ($$wall s, cpu $$((user + system)) s)"
 
 build: $(addprefix build-,$(BUILD_NAMES))
+
+# the same builds in two sets, for CI to run side by side
+long-builds: $(addprefix build-,$(LONG_BUILDS))
+other-builds: $(addprefix build-,$(filter-out $(LONG_BUILDS),$(BUILD_NAMES)))
 
 test: build
 	COVERAGE=$(COVERAGE) bash dv/run_suite.sh $(BUILD) $(TEST_LISTS)

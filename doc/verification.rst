@@ -723,9 +723,10 @@ of the later draws were set from a miscount of the earlier ones.
 
 make pnr and make synth run for a release.
 
-``.ci/run`` runs make build with make lint and make elab beside it, then
-make run-tests, make formal and make mutants with make coverage beside the
-mutants. No test, proof or mutant test shares a core with another timed run,
+``.ci/run`` runs the builds of make build in two sets side by side (make
+long-builds and make other-builds) with make lint and make elab beside them,
+then make run-tests, make formal and make mutants with make coverage beside
+the mutants. No test, proof or mutant test shares a core with another timed run,
 because their time-outs are wall-clock ones. On four cores or more, a
 quarter of them run the proofs beside the tests. Every C++ compile goes
 through ccache, with a cache that lives in a temporary folder for one run,

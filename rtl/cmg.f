@@ -32,6 +32,8 @@ rtl/cmg_range_home.sv
 rtl/cmg_slice_local.sv
 rtl/cmg_slice_merge.sv
 rtl/cmg_qlock_home.sv
+rtl/cmg_slice_dispatch.sv
+rtl/cmg_slice_events.sv
 rtl/cmg_slice.sv
 rtl/cmg_csr.sv
 rtl/cmg_recovery_log.sv

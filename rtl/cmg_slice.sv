@@ -30,16 +30,6 @@ module cmg_slice #(
 
   import cmg_pkg::*;
 
-  // unit input queues
-  localparam int unsigned QueueQlock = 0;
-  localparam int unsigned QueueRange = 1;
-  localparam int unsigned QueueAmo = 2;
-  localparam int unsigned QueueBarrier = 3;
-  localparam int unsigned QueueLocal = 4;
-  localparam int unsigned NumQueues = 5;
-  localparam int unsigned QlockDepth = 4;
-  localparam int unsigned UnitDepth = 2;
-
   // purge, response and error sources
   localparam int unsigned NumUnits = 5;
   localparam int unsigned NumRspSources = 6;
@@ -47,65 +37,53 @@ module cmg_slice #(
   localparam int unsigned ErrDepth = 4;
 
   // dispatch by message type
-  logic      [NumQueues-1:0] target;
-  logic      [NumQueues-1:0] queue_ready;
-  logic      [NumQueues-1:0] queue_push;
-  logic      [NumQueues-1:0] unit_valid;
-  logic      [NumQueues-1:0] unit_ready;
-  req_flit_t                 unit_req     [NumQueues];
+  logic      qlock_valid;
+  logic      qlock_ready;
+  req_flit_t qlock_req;
+  logic      range_valid;
+  logic      range_ready;
+  req_flit_t range_req;
+  logic      amo_valid;
+  logic      amo_ready;
+  req_flit_t amo_req;
+  logic      barrier_valid;
+  logic      barrier_ready;
+  req_flit_t barrier_req;
+  logic      local_valid;
+  logic      local_ready;
+  req_flit_t local_req;
 
-  always_comb begin
-    target = '0;
-    unique case (req_i.hdr.mtype)
-      MsgAcq, MsgRel, MsgStat: begin
-        target[QueueQlock] = 1'b1;
-      end
-      MsgRangeItem, MsgRangeBegin, MsgRangeEnd: begin
-        target[QueueRange] = 1'b1;
-      end
-      MsgAmo, MsgWait, MsgWakeReturn: begin
-        target[QueueAmo] = 1'b1;
-      end
-      MsgBarrier: begin
-        target[QueueBarrier] = 1'b1;
-      end
-      MsgPurge: begin
-        target = '1;
-      end
-      default: begin
-        target[QueueLocal] = 1'b1;
-      end
-    endcase
-  end
-
-  // a PURGE enters every queue in the same cycle
-  assign req_ready_o = &(~target | queue_ready);
-  assign queue_push  = req_valid_i && req_ready_o ? target : '0;
-
-  for (genvar queue = 0; queue < NumQueues; queue++) begin : gen_queue
-    cmg_fifo #(
-        .Depth (queue == QueueQlock ? QlockDepth : UnitDepth),
-        .data_t(req_flit_t)
-    ) u_queue (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_valid_i (queue_push[queue]),
-        .in_ready_o (queue_ready[queue]),
-        .in_data_i  (req_i),
-        .out_valid_o(unit_valid[queue]),
-        .out_ready_i(unit_ready[queue]),
-        .out_data_o (unit_req[queue]),
-        .count_o    ()
-    );
-  end
+  cmg_slice_dispatch #(
+      .req_flit_t(req_flit_t)
+  ) u_dispatch (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .req_valid_i    (req_valid_i),
+      .req_ready_o    (req_ready_o),
+      .req_i          (req_i),
+      .qlock_valid_o  (qlock_valid),
+      .qlock_ready_i  (qlock_ready),
+      .qlock_req_o    (qlock_req),
+      .range_valid_o  (range_valid),
+      .range_ready_i  (range_ready),
+      .range_req_o    (range_req),
+      .amo_valid_o    (amo_valid),
+      .amo_ready_i    (amo_ready),
+      .amo_req_o      (amo_req),
+      .barrier_valid_o(barrier_valid),
+      .barrier_ready_i(barrier_ready),
+      .barrier_req_o  (barrier_req),
+      .local_valid_o  (local_valid),
+      .local_ready_i  (local_ready),
+      .local_req_o    (local_req)
+  );
 
   // answers, completions and events of the units
   logic             rsp_source_valid[NumRspSources];
   logic             rsp_source_ready[NumRspSources];
   rsp_flit_t        rsp_source      [NumRspSources];
-  logic             purge_done      [NumUnits];
-  cmg_slice_event_t unit_event      [NumUnits];
+  logic             purge_done      [     NumUnits];
+  cmg_slice_event_t unit_event      [     NumUnits];
   logic             err_source_valid[NumErrSources];
   cmg_err_rec_t     err_source      [NumErrSources];
 
@@ -120,9 +98,9 @@ module cmg_slice #(
       .rst_ni      (rst_ni),
       .slice_id_i  (slice_id_i),
       .node_i      (node_i),
-      .req_valid_i (unit_valid[QueueQlock]),
-      .req_ready_o (unit_ready[QueueQlock]),
-      .req_i       (unit_req[QueueQlock]),
+      .req_valid_i (qlock_valid),
+      .req_ready_o (qlock_ready),
+      .req_i       (qlock_req),
       .fwd_valid_o (fwd_valid_o),
       .fwd_ready_i (fwd_ready_i),
       .fwd_o       (fwd_o),
@@ -146,9 +124,9 @@ module cmg_slice #(
       .rst_ni      (rst_ni),
       .slice_id_i  (slice_id_i),
       .node_i      (node_i),
-      .req_valid_i (unit_valid[QueueRange]),
-      .req_ready_o (unit_ready[QueueRange]),
-      .req_i       (unit_req[QueueRange]),
+      .req_valid_i (range_valid),
+      .req_ready_o (range_ready),
+      .req_i       (range_req),
       .rsp_valid_o (rsp_source_valid[1]),
       .rsp_ready_i (rsp_source_ready[1]),
       .rsp_o       (rsp_source[1]),
@@ -170,9 +148,9 @@ module cmg_slice #(
       .rst_ni         (rst_ni),
       .slice_id_i     (slice_id_i),
       .node_i         (node_i),
-      .req_valid_i    (unit_valid[QueueAmo]),
-      .req_ready_o    (unit_ready[QueueAmo]),
-      .req_i          (unit_req[QueueAmo]),
+      .req_valid_i    (amo_valid),
+      .req_ready_o    (amo_ready),
+      .req_i          (amo_req),
       .rsp_valid_o    (rsp_source_valid[2]),
       .rsp_ready_i    (rsp_source_ready[2]),
       .rsp_o          (rsp_source[2]),
@@ -218,9 +196,9 @@ module cmg_slice #(
       .rst_ni      (rst_ni),
       .slice_id_i  (slice_id_i),
       .node_i      (node_i),
-      .req_valid_i (unit_valid[QueueBarrier]),
-      .req_ready_o (unit_ready[QueueBarrier]),
-      .req_i       (unit_req[QueueBarrier]),
+      .req_valid_i (barrier_valid),
+      .req_ready_o (barrier_ready),
+      .req_i       (barrier_req),
       .rsp_valid_o (rsp_source_valid[4]),
       .rsp_ready_i (rsp_source_ready[4]),
       .rsp_o       (rsp_source[4]),
@@ -238,9 +216,9 @@ module cmg_slice #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .node_i      (node_i),
-      .req_valid_i (unit_valid[QueueLocal]),
-      .req_ready_o (unit_ready[QueueLocal]),
-      .req_i       (unit_req[QueueLocal]),
+      .req_valid_i (local_valid),
+      .req_ready_o (local_ready),
+      .req_i       (local_req),
       .purge_done_i(purge_done),
       .rsp_valid_o (rsp_source_valid[5]),
       .rsp_ready_i (rsp_source_ready[5]),
@@ -262,26 +240,15 @@ module cmg_slice #(
       .flit_o (rsp_o)
   );
 
-  // events, each unit driving only its own fields
-  cmg_slice_event_t event_any;
-  cmg_slice_event_t event_q;
-
-  always_comb begin
-    event_any = '0;
-    for (int unsigned unit = 0; unit < NumUnits; unit++) begin
-      event_any = event_any | unit_event[unit];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      event_q <= '0;
-    end else begin
-      event_q <= event_any;
-    end
-  end
-
-  assign event_o = event_q;
+  // events
+  cmg_slice_events #(
+      .NumUnits(NumUnits)
+  ) u_events (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .unit_event_i(unit_event),
+      .event_o     (event_o)
+  );
 
   // error records
   cmg_slice_errors #(
@@ -300,26 +267,8 @@ module cmg_slice #(
 
   // assertions
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_valid_i && !req_ready_o |=> req_valid_i && $stable(
-      req_i
-  ))
-  else $error("request withdrawn or changed while waiting");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i |-> target != '0)
-  else $error("request has no unit queue");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !init_done_o |-> !unit_ready[QueueQlock])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done_o |-> !qlock_ready)
   else $error("queue-lock request taken before the sweep ended");
-
-  for (genvar unit = 0; unit < NumUnits; unit++) begin : gen_event_checks
-    for (genvar other = unit + 1; other < NumUnits; other++) begin : gen_pair
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          (unit_event[unit] & unit_event[other]) == '0)
-      else $error("units %0d and %0d drove one event field", unit, other);
-    end
-  end
 `endif
 
 endmodule

@@ -18,6 +18,8 @@ rtl/cmg_range_answers.sv
 rtl/cmg_range_home.sv
 rtl/cmg_slice_local.sv
 rtl/cmg_slice_merge.sv
+rtl/cmg_slice_dispatch.sv
+rtl/cmg_slice_events.sv
 rtl/cmg_slice.sv
 dv/qlock/tb_qlock.sv
 dv/formal/qlock/cmg_qlock_home_props.sv

@@ -87,12 +87,30 @@ meets no send, forward or response in that cycle.
 Home slice
 ----------
 
-``cmg_slice`` dispatches requests by message type into one input queue per
-unit and merges the units' forwards and responses onto the NI. A PURGE enters
-every unit queue in the same cycle, so in each unit it follows every earlier
-request of the tile. Error records from the slices reach ``cmg_recovery_log``
-through a registered round-robin funnel, which drops a record when the log
-is full and counts the drop.
+``cmg_slice`` contains only instances and wiring. Its own logic sits in the
+modules below, each of which is laid out on its own.
+
+==================  ====================================================
+module              job
+==================  ====================================================
+cmg_slice_dispatch  message-type decode and one input queue per unit
+cmg_slice_local     PURGE_DONE once every unit has passed the PURGE
+cmg_slice_merge     round-robin merge of the unit answers onto the NI
+cmg_slice_events    OR of the unit events, registered for ``cmg_csr``
+cmg_slice_errors    error records of the units, queued for the log
+==================  ====================================================
+
+``cmg_slice_dispatch`` pushes a request into the queue of the unit that
+serves its message type. The queue-lock queue holds four requests and the
+others two. A message code with no unit goes to the ``cmg_slice_local``
+queue, where it is dropped. A PURGE enters every unit queue in the same
+cycle, so in each unit it follows every earlier request of the tile, and it
+waits until all five queues have room. Each unit drives only its own fields
+of the event struct, so ``cmg_slice_events`` ORs them and registers the
+result, which reaches the register block one cycle after the unit event.
+Error records from the slices reach ``cmg_recovery_log`` through a
+registered round-robin funnel, which drops a record when the log is full and
+counts the drop.
 
 Network
 =======

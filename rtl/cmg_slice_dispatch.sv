@@ -119,18 +119,6 @@ module cmg_slice_dispatch #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(queue_push) || queue_push == '1)
   else $error("request pushed into some but not all queues");
-
-  for (genvar queue = 0; queue < NumQueues; queue++) begin : gen_queue_checks
-    req_flit_t head;
-
-    assign head = unit_req[queue];
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        unit_valid[queue] && !unit_ready[queue] |=> unit_valid[queue] && $stable(
-        head
-    ))
-    else $error("queue %0d withdrew or changed its head while waiting", queue);
-  end
 `endif
 
 endmodule

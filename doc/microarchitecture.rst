@@ -112,6 +112,12 @@ Error records from the slices reach ``cmg_recovery_log`` through a
 registered round-robin funnel, which drops a record when the log is full and
 counts the drop.
 
+``syn/run_synth.sh cmg_slice_dispatch`` gives 10,465 cells with a worst setup
+slack of +243.8 ps, on the combinational path from the message type of
+``req_i`` to ``req_ready_o``, and +1,827.4 ps between registers.
+``syn/run_synth.sh cmg_slice_events`` gives 420 cells with a worst setup
+slack of +1,320.9 ps, from the event register to ``event_o``.
+
 Network
 =======
 

@@ -149,13 +149,14 @@ gate:
 # preset or as its submodules.
 PNR_UNITS = cmg_csr cmg_recovery_log cmg_noc_ni cmg_noc_ni_slice cmg_noc_router \
             cmg_axi_sub cmg_gate_ctl cmg_recovery cmg_agent_next cmg_agent_msg cmg_agent_window \
-            cmg_slice_local cmg_slice_merge \
+            cmg_slice_dispatch cmg_slice_events cmg_slice_local cmg_slice_merge \
             cmg_slice_errors cmg_amo_unit cmg_qlock_home cmg_barrier cmg_waiter cmg_range_home
 PNR_UNIT ?= $(PNR_UNITS)
 
 PNR_MODULE_cmg_noc_ni_slice = cmg_noc_ni
 PNR_PARAMS_cmg_noc_ni_slice = HasSlice=1
 PNR_UTILIZATION_cmg_noc_ni = 12
+PNR_UTILIZATION_cmg_slice_events = 30
 PNR_PARAMS_cmg_waiter = Cfg=cmg_pkg::CmgCfgReduced
 PNR_PARAMS_cmg_range_home = Cfg=cmg_pkg::CmgCfgReduced
 

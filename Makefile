@@ -109,13 +109,17 @@ synth:
 	bash syn/synth.sh $(SYNTH_TOP) $(BUILD)/synth
 
 # outside CI: the gate-level checks of dv/gate in Icarus on the netlists that make synth
-# left for cmg_small, GATE_MODE units (each unit alone through reset), whole (tb_gate on
-# the whole netlist), all (both) or rtl (tb_gate on the RTL in Verilator)
+# left for cmg_small in GATE_SYNTH, GATE_MODE units (each unit alone through reset), whole
+# (tb_gate on the whole netlist), all (both), node (tb_gate with one tile node and one
+# slice node in gates and the other units at Yosys word level) or rtl (tb_gate on the RTL
+# in Verilator), with results in GATE_OUT
 GATE_MODE ?= all
+GATE_SYNTH ?= $(BUILD)/synth/cmg_small
+GATE_OUT ?= $(GATE_SYNTH)/gate
 
 .PHONY: gate
 gate:
-	bash dv/gate/run.sh $(BUILD)/synth/cmg_small $(GATE_MODE)
+	bash dv/gate/run.sh $(GATE_SYNTH) $(GATE_MODE) $(GATE_OUT)
 
 # outside CI: stock ASAP7 layout of the distinct units of the small build, one after
 # another, each in $(BUILD)/pnr/<unit>. A unit past 40,000 cells goes at the reduced

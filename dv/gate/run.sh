@@ -1,22 +1,27 @@
 #!/usr/bin/env bash
-# usage: dv/gate/run.sh <synth folder of cmg_small> [units|whole|all|rtl], e.g. build/synth/cmg_small
-# from make synth. units takes each unit's netlist alone from X through reset, whole
-# runs tb_gate on the top's netlist with every unit's, and all (the default) does both.
-# rtl runs tb_gate on the RTL in Verilator, which checks the bench but no X.
+# usage: dv/gate/run.sh <synth folder of cmg_small> [units|whole|node|all|rtl] [output folder],
+# e.g. build/synth/cmg_small from make synth, with results in <synth folder>/gate unless
+# given. units takes each unit's netlist alone from X through reset, whole runs tb_gate
+# on the top's netlist with every unit's, and all (the default) does both. node runs
+# tb_gate with the netlists of one tile node and one slice node and the other units at
+# Yosys word level. rtl runs tb_gate on the RTL in Verilator, which checks the bench
+# but no X.
 set -euo pipefail
 
-usage="usage: dv/gate/run.sh <synth folder of cmg_small> [units|whole|all|rtl]"
+usage="usage: dv/gate/run.sh <synth folder of cmg_small> [units|whole|node|all|rtl] [output folder]"
 synth=$(mkdir -p "${1:?$usage}" && cd "$1" && pwd)
 mode=${2:-all}
 case $mode in
-  units | whole | all | rtl) ;;
+  units | whole | node | all | rtl) ;;
   *) echo "$usage"; exit 1 ;;
 esac
+out=$(mkdir -p "${3:-$synth/gate}" && cd "${3:-$synth/gate}" && pwd)
 root=$(cd "$(dirname "$0")/../.." && pwd)
 top=cmg_small
+preset=CmgCfgSmall
 
 if [ "$mode" = rtl ]; then
-  folder=$synth/gate/rtl
+  folder=$out/rtl
   mkdir -p "$folder"
   cd "$root"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
@@ -37,12 +42,16 @@ if [ "$mode" = rtl ]; then
 fi
 : "${FLOW_HOME:?FLOW_HOME must point at the flow directory of OpenROAD-flow-scripts}"
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
-out=$synth/gate
-mkdir -p "$out"
 
-# Icarus is stopped at 8 GB and after an hour per step.
-ulimit -v "${GATE_MEMORY_KB:-8000000}"
-limit=${GATE_SECONDS:-3600}
+# Icarus is stopped at 8 GB and after an hour per step, and at 10 GB and after
+# four hours in node mode.
+if [ "$mode" = node ]; then
+  ulimit -v "${GATE_MEMORY_KB:-10000000}"
+  limit=${GATE_SECONDS:-14400}
+else
+  ulimit -v "${GATE_MEMORY_KB:-8000000}"
+  limit=${GATE_SECONDS:-3600}
+fi
 
 netlist() {
   echo "$synth/$1/results/asap7/$1/synth/1_2_yosys.v"
@@ -54,6 +63,10 @@ units=$(awk '$1 == "blackbox" {print $2}' "$synth/blackbox_units.tcl")
 test -n "$units" || { echo "gate: no units in $synth/blackbox_units.tcl"; exit 1; }
 needed=$units
 [ "$mode" = units ] || needed="$top $units"
+if [ "$mode" = node ]; then
+  needed="$top cmg_tile_agent cmg_noc_router cmg_qlock_home cmg_range_home cmg_amo_unit
+          cmg_waiter cmg_barrier"
+fi
 for module in $needed; do
   test -s "$(netlist "$module")" || { echo "gate: missing netlist $(netlist "$module")"; exit 1; }
 done
@@ -91,7 +104,7 @@ simulate() {
 }
 
 # every unit's netlist alone, from X through rst_ni
-if [ "$mode" != whole ]; then
+if [ "$mode" = units ] || [ "$mode" = all ]; then
   for unit in $units; do
     mkdir -p "$out/reset_$unit"
     python3 "$root/dv/gate/unit_reset.py" "$(netlist "$unit")" "$unit" "$out/reset_$unit/tb.v" ||
@@ -101,7 +114,7 @@ if [ "$mode" != whole ]; then
   done
 fi
 
-if [ "$mode" != units ]; then
+if [ "$mode" = whole ] || [ "$mode" = all ]; then
   # The top's netlist names each black box after its parameter set (an escaped
   # identifier such as \cmg_waiter$cmg_small.u_top...), while each unit's own job
   # names its module plainly, so the instances are renamed to the unit.
@@ -135,5 +148,54 @@ if [ "$mode" != units ]; then
 
   # the cell models come after the testbench, so they take its timescale
   simulate whole -s tb_gate "$root/dv/gate/tb_gate.sv" "${files[@]}" "${models[@]}" || status=1
+fi
+
+if [ "$mode" = node ]; then
+  # The tile node on node 9 and the slice node on node 5, which tb_gate counts.
+  # Their units keep the netlists of make synth, and so does the glue of the top
+  # (every NI, the slice glue and the synchronizers). Every other unit instance is
+  # the unit's RTL as Yosys elaborates it (proc, no techmap), renamed <unit>_rtl.
+  tile_node=9
+  slice_node=5
+  grep -q "localparam int TileB = $tile_node;" "$root/dv/gate/tb_gate.sv" ||
+    { echo "gate node: tb_gate's TileB is not on node $tile_node"; exit 1; }
+  gates="u_top.gen_node[$tile_node].u_tile_agent u_top.gen_node[$tile_node].u_router
+         u_top.gen_node[$slice_node].u_router u_top.gen_node[$slice_node].gen_slice.u_slice"
+  folder=$out/node
+  mkdir -p "$folder/words"
+  stub=$folder/words/fakeregfile_128x64_stub.v
+  printf '%s\n' "module fakeregfile_128x64 (input rclk, input wclk, input ren_in, input wen_in," \
+    "  input [6:0] raddr_in, input [6:0] waddr_in, input [63:0] wdata_in," \
+    "  input [63:0] wmask_in, output [63:0] rdata_out);" "endmodule" > "$stub"
+  words=()
+  for unit in $units; do
+    word=$folder/words/${unit}_rtl.v
+    if ! (cd "$root" && yosys -q -l "$folder/words/$unit.log" -p "read_verilog -lib $stub;
+      read_slang -D SYNTHESIS --compat=vcs --ignore-assertions --top $unit
+        -G Cfg=cmg_pkg::$preset -f rtl/cmg.f;
+      setattr -unset init; hierarchy -check -top $unit; proc; flatten; bwmuxmap; opt_clean;
+      rename $unit ${unit}_rtl; write_verilog -noattr $word") > /dev/null 2>&1; then
+      tail -20 "$folder/words/$unit.log"
+      echo "gate node: Yosys failed on $unit, log $folder/words/$unit.log"
+      exit 1
+    fi
+    words+=("$word")
+  done
+
+  gate_netlists=()
+  for module in $needed; do
+    [ "$module" = "$top" ] || gate_netlists+=("$(netlist "$module")")
+  done
+  # shellcheck disable=SC2086
+  if ! python3 "$root/dv/gate/node_netlist.py" "$(netlist $top)" "$folder/$top.v" \
+    --units $units --gates $gates --netlists "${gate_netlists[@]}" "${words[@]}" \
+    > "$folder/binding.txt" 2>&1; then
+    cat "$folder/binding.txt"
+    echo "gate node: binding FAILED"
+    exit 1
+  fi
+  grep -v '_rtl ' "$folder/binding.txt"
+  simulate node -s tb_gate "$root/dv/gate/tb_gate.sv" "$folder/$top.v" "${gate_netlists[@]}" \
+    "${words[@]}" "${models[@]}" || status=1
 fi
 exit $status

@@ -12,6 +12,19 @@
 `define CMG_GATE_UNKNOWN(value) ((^(value)) === 1'bx)
 `endif
 
+// Ports of the tile agent of TileB, the router of its node and the slice of
+// LockSlice, whose traffic is counted. A netlist names the generate scopes in
+// escaped identifiers, and a router port array is one flat vector there.
+`ifdef VERILATOR
+`define CMG_GATE_AGENT(signal) u_dut.u_small.u_top.gen_node[9].u_tile_agent.signal
+`define CMG_GATE_SLICE(signal) u_dut.u_small.u_top.gen_node[5].gen_slice.u_slice.signal
+`define CMG_GATE_ROUTER_IN(port) u_dut.u_small.u_top.gen_node[9].u_router.link_i[port]
+`else
+`define CMG_GATE_AGENT(signal) u_dut.u_top.\gen_node[9].u_tile_agent .signal
+`define CMG_GATE_SLICE(signal) u_dut.u_top.\gen_node[5].gen_slice.u_slice .signal
+`define CMG_GATE_ROUTER_IN(port) u_dut.u_top.\gen_node[9].u_router .link_i[(port)*180+:180]
+`endif
+
 // The ports are flat vectors, as the synthesized cmg_small has them: element t of
 // an unpacked port array sits at bits [t * W +: W], and the struct fields follow the
 // package's order, first field highest.
@@ -121,15 +134,31 @@ module tb_gate;
   localparam logic [11:0] CntAmo = 12'h0C;
   localparam logic [11:0] CntBarrier = 12'h14;
 
-  // test objects
-  localparam int TileA = 0;
-  localparam int TileB = 15;
+  // Test objects, all homed at slice 0 on node 5 (x 1, y 1). TileB sits on node
+  // 9 (x 1, y 2) and TileA on node 13 (x 1, y 3), so under XY routing every
+  // flit between TileA and the slice crosses the router of TileB's node.
+  localparam int TileA = 13;
+  localparam int TileB = 9;
   localparam logic [39:0] LockAddr = 40'h1040;
   localparam int LockSlice = 0;
-  localparam logic [16:0] SyncAddr = 17'h04010;
-  localparam int SyncSlice = 1;
-  localparam logic [8:0] BarrierId = 9'd70;
-  localparam int BarrierSlice = 1;
+  localparam logic [16:0] SyncAddr = 17'h00010;
+  localparam int SyncSlice = 0;
+  localparam logic [8:0] BarrierId = 9'd6;
+  localparam int BarrierSlice = 0;
+
+  // message codes and router ports
+  localparam logic [4:0] MsgAcq = 5'd0;
+  localparam logic [4:0] MsgRel = 5'd1;
+  localparam logic [4:0] MsgStat = 5'd2;
+  localparam logic [4:0] MsgAmo = 5'd3;
+  localparam logic [4:0] MsgBarrier = 5'd9;
+  localparam logic [4:0] MsgGrant = 5'd20;
+  localparam logic [4:0] MsgRelDone = 5'd21;
+  localparam logic [4:0] MsgAmoRsp = 5'd23;
+  localparam logic [4:0] MsgBarrierRsp = 5'd26;
+  localparam int NumMsgs = 32;
+  localparam int PortSouth = 3;
+  localparam logic [1:0] VcReq = 2'd0;
 
   logic clk;
   logic rst_n;
@@ -356,6 +385,115 @@ module tb_gate;
       end
     end
   end
+
+  // Traffic of TileB's port and agent, of the router on its node and of the slice,
+  // looked at where the next rising edge samples it. Flit fields follow the
+  // package: message code in the top 5 bits, source tile at header bits 13:8.
+
+  logic agent_req_valid;
+  logic agent_req_ready;
+  logic [176:0] agent_req;
+  logic agent_rsp_valid;
+  logic agent_rsp_ready;
+  logic [96:0] agent_rsp;
+  logic slice_req_valid;
+  logic slice_req_ready;
+  logic [176:0] slice_req;
+  logic [179:0] south_link;
+
+  assign agent_req_valid = `CMG_GATE_AGENT(req_valid_o);
+  assign agent_req_ready = `CMG_GATE_AGENT(req_ready_i);
+  assign agent_req = `CMG_GATE_AGENT(req_o);
+  assign agent_rsp_valid = `CMG_GATE_AGENT(rsp_in_valid_i);
+  assign agent_rsp_ready = `CMG_GATE_AGENT(rsp_in_ready_o);
+  assign agent_rsp = `CMG_GATE_AGENT(rsp_in_i);
+  assign slice_req_valid = `CMG_GATE_SLICE(req_valid_i);
+  assign slice_req_ready = `CMG_GATE_SLICE(req_ready_o);
+  assign slice_req = `CMG_GATE_SLICE(req_i);
+  assign south_link = `CMG_GATE_ROUTER_IN(PortSouth);
+
+  integer tile_beats;
+  integer slice_flits;
+  integer handoffs_from_a;
+  integer agent_sent[NumMsgs];
+  integer agent_taken[NumMsgs];
+  integer slice_taken[NumMsgs];
+  integer crossed_from_a[NumMsgs];
+
+  initial begin
+    tile_beats = 0;
+    slice_flits = 0;
+    handoffs_from_a = 0;
+    for (int m = 0; m < NumMsgs; m++) begin
+      agent_sent[m] = 0;
+      agent_taken[m] = 0;
+      slice_taken[m] = 0;
+      crossed_from_a[m] = 0;
+    end
+  end
+
+  always @(negedge clk) begin
+    #2;
+    if (reset_done === 1'b1) begin
+      if (aw_valid[TileB] && aw_ready[TileB] === 1'b1) tile_beats = tile_beats + 1;
+      if (w_valid[TileB] && w_ready[TileB] === 1'b1) tile_beats = tile_beats + 1;
+      if (ar_valid[TileB] && ar_ready[TileB] === 1'b1) tile_beats = tile_beats + 1;
+      if (b_valid[TileB] === 1'b1 && !frozen[TileB]) tile_beats = tile_beats + 1;
+      if (r_valid[TileB] === 1'b1 && !frozen[TileB]) tile_beats = tile_beats + 1;
+
+      if (agent_req_valid === 1'b1 && agent_req_ready === 1'b1) begin
+        agent_sent[agent_req[176:172]] = agent_sent[agent_req[176:172]] + 1;
+      end
+      if (agent_rsp_valid === 1'b1 && agent_rsp_ready === 1'b1) begin
+        agent_taken[agent_rsp[96:92]] = agent_taken[agent_rsp[96:92]] + 1;
+        if (agent_rsp[96:92] == MsgGrant && agent_rsp[66] === 1'b1 && agent_rsp[85:80] == TileA) begin
+          handoffs_from_a = handoffs_from_a + 1;
+        end
+      end
+      if (slice_req_valid === 1'b1 && slice_req_ready === 1'b1) begin
+        slice_flits = slice_flits + 1;
+        slice_taken[slice_req[176:172]] = slice_taken[slice_req[176:172]] + 1;
+      end
+      if (south_link[179] === 1'b1 && south_link[178:177] == VcReq &&
+          south_link[165:160] == TileA) begin
+        crossed_from_a[south_link[176:172]] = crossed_from_a[south_link[176:172]] + 1;
+      end
+    end
+  end
+
+  // each phase of the test must move beats at TileB's port and flits into the slice
+  integer phase_beats;
+  integer phase_flits;
+
+  task automatic phase_begin;
+    begin
+      phase_beats = tile_beats;
+      phase_flits = slice_flits;
+    end
+  endtask
+
+  task automatic phase_end(input [8*16-1:0] name);
+    begin
+      $display("[cycle %0d] %0s: %0d AXI beats at tile %0d, %0d request flits into slice %0d",
+               cycle, name, tile_beats - phase_beats, TileB, slice_flits - phase_flits, LockSlice);
+      if (tile_beats == phase_beats || slice_flits == phase_flits) begin
+        $display("ERROR [cycle %0d] %0s did not pass tile %0d and slice %0d", cycle, name, TileB,
+                 LockSlice);
+        errors = errors + 1;
+      end
+    end
+  endtask
+
+  task automatic count_expect(input integer count, input integer low, input integer high,
+                              input [8*48-1:0] what);
+    begin
+      $display("%0s: %0d", what, count);
+      if (count < low || count > high) begin
+        $display("ERROR %0s: %0d, expected %0d to %0d", what, count, low, high);
+        errors = errors + 1;
+      end
+    end
+  endtask
 
   // AXI tasks, one transfer of one 64-bit beat, ID = tile
 
@@ -637,15 +775,19 @@ module tb_gate;
       end
     end
     $display("[cycle %0d] INIT_STATUS %08h", cycle, init_status);
-    read_expect(TileB, PageTileInfo, 64'h007F100F, "TILE_INFO");
+    read_expect(TileB, PageTileInfo, {40'h0, 4'd7, 4'd15, 8'(NumTiles), 2'b00, 6'(TileB)},
+                "TILE_INFO");
     read_expect(TileA, window(0, WinStatus), status(StIdle, 1'b0), "STATUS after reset");
 
     // uncontended acquire by tile A
+    phase_begin();
     write_ok(TileA, window(0, WinLockAcq), {24'h0, LockAddr});
     read_expect(TileA, window(0, WinWait), status(StOk, 1'b1), "A grant");
 
     // tile B queues behind A and blocks on WAIT until A releases
     write_ok(TileB, window(0, WinLockAcq), {24'h0, LockAddr});
+    phase_end("acquire");
+    phase_begin();
     stops_before = gate_stops[TileB];
     fork
       axi_read(TileB, window(0, WinWait), status_b, resp_b);
@@ -676,13 +818,17 @@ module tb_gate;
     read_expect(TileA, window(0, WinStatus), status(StOk, 1'b0), "A status after release");
     write_ok(TileB, window(0, WinLockRel), 64'h0);
     read_expect(TileB, window(0, WinStatus), status(StOk, 1'b0), "B status after release");
+    phase_end("handoff");
 
     // far atomics on one sync word, zero after reset
+    phase_begin();
     amo_step(TileA, 1, AmoAdd, SyncAddr, 1'b1, 64'h0000_0001_2345_6789);
     amo_step(TileB, 1, AmoAdd, SyncAddr + 17'd4, 1'b0, 64'h0000_0000_FFFF_FFFF);
     amo_step(TileA, 2, AmoLoad, SyncAddr, 1'b1, 64'h0);
+    phase_end("AMOs");
 
     // barrier of two members
+    phase_begin();
     write_ok(TileA, window(3, WinBarrier), {41'h0, 7'd2, 7'h0, BarrierId});
     fork
       axi_read(TileA, window(3, WinWait), status_a, resp_a);
@@ -700,13 +846,36 @@ module tb_gate;
       $display("ERROR [cycle %0d] B barrier WAIT read %016h resp %b", cycle, status_b, resp_b);
       errors = errors + 1;
     end
+    phase_end("barrier");
 
     // slice counters: two ACQs at the lock's home, three AMOs and one barrier episode
     apb_expect(CsrSliceBase + LockSlice * 12'h40 + CntAcq, 32'd2, "ACQ counter");
     apb_expect(CsrSliceBase + SyncSlice * 12'h40 + CntAmo, 32'd3, "AMO counter");
     apb_expect(CsrSliceBase + BarrierSlice * 12'h40 + CntBarrier, 32'd1, "BARRIER counter");
 
+    // Messages of TileB's agent, of the slice and of TileA through TileB's router.
+    // The grant reaches TileB from TileA, because the home never grants on a
+    // release. TileA's release sends REL only if it crossed the FWD naming TileB.
     repeat (4) @(negedge clk);
+    count_expect(agent_sent[MsgAcq], 1, 1, "ACQ sent by tile B");
+    count_expect(agent_sent[MsgStat], 1, 1, "STAT sent by tile B");
+    count_expect(agent_sent[MsgRel], 1, 1, "REL sent by tile B");
+    count_expect(agent_sent[MsgAmo], 1, 1, "AMO sent by tile B");
+    count_expect(agent_sent[MsgBarrier], 1, 1, "BARRIER sent by tile B");
+    count_expect(agent_taken[MsgGrant], 1, 1, "GRANT taken by tile B");
+    count_expect(handoffs_from_a, 1, 1, "GRANT handed off from tile A to tile B");
+    count_expect(agent_taken[MsgRelDone], 1, 1, "REL_DONE taken by tile B");
+    count_expect(agent_taken[MsgAmoRsp], 1, 1, "AMO_RSP taken by tile B");
+    count_expect(agent_taken[MsgBarrierRsp], 1, 1, "BARRIER_RSP taken by tile B");
+    count_expect(slice_taken[MsgAcq], 2, 2, "ACQ taken by the slice");
+    count_expect(slice_taken[MsgStat], 1, 1, "STAT taken by the slice");
+    count_expect(slice_taken[MsgRel], 1, 2, "REL taken by the slice");
+    count_expect(slice_taken[MsgAmo], 3, 3, "AMO taken by the slice");
+    count_expect(slice_taken[MsgBarrier], 2, 2, "BARRIER taken by the slice");
+    count_expect(crossed_from_a[MsgAcq], 1, 1, "ACQ of tile A through tile B's router");
+    count_expect(crossed_from_a[MsgAmo], 2, 2, "AMO of tile A through tile B's router");
+    count_expect(crossed_from_a[MsgBarrier], 1, 1, "BARRIER of tile A through tile B's router");
+
     $display("tile %0d gated %0d times, wake rose %0d times; %0d unknown control outputs seen",
              TileB, gate_stops[TileB], wake_rises[TileB], unknown_total);
     if (errors != 0) begin

@@ -673,6 +673,85 @@ make model runs the models outside CI:
   its same-set bypass, checking that every request sees the set as left by
   the requests before it.
 
+Gate-level simulation
+=====================
+
+make gate runs the netlists that make synth leaves for cmg_small in Icarus
+Verilog, with the ASAP7 RVT cell models and the simulation model of
+fakeregfile_128x64, outside CI. There is no SDF, so the runs are zero-delay
+and check the netlist's function and its unknown values, not its timing. The
+synthesis folder and the output folder are ``GATE_SYNTH`` and ``GATE_OUT``,
+and ``GATE_MODE`` selects the run.
+
+========  ====================================================================
+mode      run
+========  ====================================================================
+units     each unit's netlist alone, from X through reset (``unit_reset.py``)
+whole     ``tb_gate.sv`` on the top's netlist with every unit's netlist
+all       units, then whole (the default)
+node      ``tb_gate.sv`` with one tile node and one slice node in gates and
+          every other unit at Yosys word level
+rtl       ``tb_gate.sv`` on the RTL in Verilator, which has no X and checks
+          the bench only
+========  ====================================================================
+
+In units mode every input but the reset is held at zero for 16 reset cycles,
+and the run fails when a control output is X or Z in the last reset cycle or
+in any of the 32 cycles after it. The control outputs are the valids, readies,
+credits and done flags, the valid bit of each link and of each event, the AXI
+and APB handshake bits, wait_req, wake, irq and the configuration. Data
+outputs with unknown bits are listed and do not fail.
+
+tb_gate starts every flop at X with rst_ni low and requires every control
+output to be low in reset and known in every cycle afterwards. It reads the
+ID and BUILD registers, waits for INIT_STATUS, and then runs four phases on
+objects that all live on slice 0 (node 5): an uncontended acquire by tile 13
+and a queued acquire by tile 9, the handoff from tile 13 to tile 9 with tile
+9 gated on its WAIT read, three AMOs on one sync word from both tiles, and a
+two-member barrier. Tile 9 sits between tile 13 and node 5 in the same mesh
+column, so XY routing takes every flit between tile 13 and the slice through
+the router of node 9. Expected values come from the interface specification.
+The bench counts the AXI beats at tile 9 and the request flits into the
+slice in each phase, and fails a phase that has none of either. At the end it
+checks the messages below, taken at the ports of tile 9's agent, of the
+slice and at the south input of node 9's router.
+
+=========================================  ========
+messages                                   expected
+=========================================  ========
+ACQ, STAT, REL, AMO, BARRIER from tile 9   1 each
+GRANT into tile 9, sent by tile 13         1
+REL_DONE, AMO_RSP, BARRIER_RSP into tile 9 1 each
+ACQ into the slice                         2
+STAT into the slice                        1
+REL into the slice                         1 or 2
+AMO into the slice                         3
+BARRIER into the slice                     2
+ACQ, AMO, BARRIER of tile 13 at node 9     1, 2, 1
+=========================================  ========
+
+Tile 13 sends REL only if its release crossed the FWD that names tile 9, so
+the REL count is a range. The slice counters read over APB must show two
+acquires, three AMOs and one barrier episode.
+
+The whole netlist of cmg_small needs about 27 GB in Icarus, so node mode
+keeps gates where the test traffic runs. These instances take the netlists of
+make synth: the tile agent and the router of node 9, and the router and the
+five home units (lock, range, AMO, waiter and barrier) of the slice on node 5.
+The top's own netlist holds the glue that synthesis did not black-box, so
+every NI, the glue of both slices, the reset synchronizers and the flops of
+cmg_top are gates too.
+Every other unit instance (the remaining 15 tile agents and 14 routers, the
+home units of the slice on node 10, the register block and the error log) is
+the unit's RTL as Yosys elaborates it: read_slang with the build's preset,
+proc, flatten and bwmuxmap, written out without techmap and renamed
+``<unit>_rtl``. That form is the RTL elaborated by Yosys, not gates, and it
+carries no assertions. ``node_netlist.py`` binds each unit instance, copies a
+module that holds both forms, and fails unless each gate instance holds ASAP7
+cells and no word-level one does. It prints the binding with the cell count
+per instance. Icarus is stopped at 10 GB and after four hours in this mode
+(``GATE_MEMORY_KB`` and ``GATE_SECONDS``).
+
 Make targets
 ============
 
@@ -691,6 +770,7 @@ make elab     Yosys reads the whole design of each build and fails on an
               unintended latch, combinational loop, undriven or multiply
               driven net
 make formal   the SymbiYosys proofs of the formal section above
+make gate     the gate-level runs above, outside CI
 ============= ===============================================================
 
 The top-level tests fall into four groups: queue locks, recovery and the

@@ -27,14 +27,17 @@ module cmg_small_flat
   logic         wake      [NumTiles];
   logic         irq       [NumTiles];
 
+  // element 0 in the highest bits, as the netlist flattens an unpacked array
   for (genvar t = 0; t < NumTiles; t++) begin : gen_tile
-    assign tile_rst_n[t] = tile_rst_ni[t];
-    assign axi_req[t] = axi_req_i[t*ReqW+:ReqW];
-    assign axi_rsp_o[t*RspW+:RspW] = axi_rsp[t];
-    assign wait_req_o[t] = wait_req[t];
-    assign wait_ack[t] = wait_ack_i[t];
-    assign wake_o[t] = wake[t];
-    assign irq_o[t] = irq[t];
+    localparam int unsigned Slot = NumTiles - 1 - t;
+
+    assign tile_rst_n[t] = tile_rst_ni[Slot];
+    assign axi_req[t] = axi_req_i[Slot*ReqW+:ReqW];
+    assign axi_rsp_o[Slot*RspW+:RspW] = axi_rsp[t];
+    assign wait_req_o[Slot] = wait_req[t];
+    assign wait_ack[t] = wait_ack_i[Slot];
+    assign wake_o[Slot] = wake[t];
+    assign irq_o[Slot] = irq[t];
   end
 
   cmg_small u_small (

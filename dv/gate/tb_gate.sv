@@ -22,12 +22,13 @@
 `else
 `define CMG_GATE_AGENT(signal) u_dut.u_top.\gen_node[9].u_tile_agent .signal
 `define CMG_GATE_SLICE(signal) u_dut.u_top.\gen_node[5].gen_slice.u_slice .signal
-`define CMG_GATE_ROUTER_IN(port) u_dut.u_top.\gen_node[9].u_router .link_i[(port)*180+:180]
+`define CMG_GATE_ROUTER_IN(port) u_dut.u_top.\gen_node[9].u_router .link_i[(4-(port))*180+:180]
 `endif
 
-// The ports are flat vectors, as the synthesized cmg_small has them: element t of
-// an unpacked port array sits at bits [t * W +: W], and the struct fields follow the
-// package's order, first field highest.
+// The ports are flat vectors, as the synthesized cmg_small has them. Element t of
+// an unpacked port array sits at bits [(N - 1 - t) * W +: W], element 0 highest as
+// in a bit-stream cast, so the packed port arrays here count upwards. The struct
+// fields follow the package's order, first field highest.
 module tb_gate;
 
   localparam int NumTiles = 16;
@@ -162,9 +163,9 @@ module tb_gate;
 
   logic clk;
   logic rst_n;
-  logic [NumTiles-1:0] tile_rst_n;
-  axi_req_t [NumTiles-1:0] axi_req;
-  axi_rsp_t [NumTiles-1:0] axi_rsp;
+  logic [0:NumTiles-1] tile_rst_n;
+  axi_req_t [0:NumTiles-1] axi_req;
+  axi_rsp_t [0:NumTiles-1] axi_rsp;
   axi_ax_t aw[NumTiles];
   logic aw_valid[NumTiles];
   axi_w_t wbeat[NumTiles];
@@ -182,10 +183,10 @@ module tb_gate;
   logic [63:0] r_data[NumTiles];
   logic [1:0] r_resp[NumTiles];
   logic r_last[NumTiles];
-  logic [NumTiles-1:0] wait_req;
-  logic [NumTiles-1:0] wait_ack;
-  logic [NumTiles-1:0] wake;
-  logic [NumTiles-1:0] irq;
+  logic [0:NumTiles-1] wait_req;
+  logic [0:NumTiles-1] wait_ack;
+  logic [0:NumTiles-1] wake;
+  logic [0:NumTiles-1] irq;
   apb_req_t apb_req;
   apb_rsp_t apb_rsp;
 

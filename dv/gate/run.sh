@@ -73,7 +73,6 @@ done
 
 models=("$cells"/*RVT*.v "$cells/empty.v" "$root/dv/macros/fakeregfile_128x64.sv")
 status=0
-compile_flags=()
 
 times_of() {
   awk -F': ' '/Elapsed/ {time = $2} /Maximum resident/ {kb = $2}
@@ -86,7 +85,7 @@ simulate() {
   shift
   mkdir -p "$folder"
   if ! /usr/bin/time -v -o "$folder/compile.time" timeout "$limit" \
-    iverilog "${compile_flags[@]}" -g2012 -o "$folder/sim.vvp" "$@" > "$folder/compile.log" 2>&1; then
+    iverilog -g2012 -o "$folder/sim.vvp" "$@" > "$folder/compile.log" 2>&1; then
     grep -v ': sorry: ifnone' "$folder/compile.log" | tail -20
     echo "gate $name: compile FAILED after $(times_of "$folder/compile.time"), log $folder/compile.log"
     return 1
@@ -196,18 +195,6 @@ if [ "$mode" = node ]; then
     exit 1
   fi
   grep -v '_rtl ' "$folder/binding.txt"
-
-  # Icarus's nodangle pass, which only deletes unused nets and merges events, took
-  # 20 of the 26 minutes of compiling this mode with the tile node alone in gates.
-  # The compiler runs here from a copy of its tool folder whose vvp target leaves
-  # the pass out.
-  base=$(iverilog-vpi --install-dir)
-  mkdir -p "$folder/ivl"
-  for file in "$base"/*; do
-    [ "$(basename "$file")" = vvp.conf ] || ln -sfn "$file" "$folder/ivl/"
-  done
-  grep -v '^functor:nodangle$' "$base/vvp.conf" > "$folder/ivl/vvp.conf"
-  compile_flags=(-B "$folder/ivl")
   simulate node -s tb_gate "$root/dv/gate/tb_gate.sv" "$folder/$top.v" "${gate_netlists[@]}" \
     "${words[@]}" "${models[@]}" || status=1
 fi

@@ -702,8 +702,9 @@ credits and done flags, the valid bit of each link and of each event, the AXI
 and APB handshake bits, wait_req, wake, irq and the configuration. Data
 outputs with unknown bits are listed and do not fail.
 
-tb_gate starts every flop at X with rst_ni low and requires every control
-output to be low in reset and known in every cycle afterwards. It reads the
+In Icarus every flop of tb_gate's design starts at X with rst_ni low, and
+the bench requires every control output to be low in reset and known in
+every cycle afterwards. It reads the
 ID and BUILD registers, waits for INIT_STATUS, and then runs four phases on
 objects that all live on slice 0 (node 5): an uncontended acquire by tile 13
 and a queued acquire by tile 9, the handoff from tile 13 to tile 9 with tile
@@ -727,12 +728,14 @@ STAT into the slice                        1
 REL into the slice                         1 or 2
 AMO into the slice                         3
 BARRIER into the slice                     2
-ACQ, AMO, BARRIER of tile 13 at node 9     1, 2, 1
+ACQ, AMO, BARRIER of tile 13 into node 9   1, 2, 1
 =========================================  ========
 
 Tile 13 sends REL only if its release crossed the FWD that names tile 9, so
 the REL count is a range. The slice counters read over APB must show two
-acquires, three AMOs and one barrier episode.
+acquires, three AMOs and one barrier episode. The netlist flattens each
+unpacked port array with element 0 in the highest bits, and the bench and
+``cmg_small_flat.sv`` follow that order.
 
 The whole netlist of cmg_small needs about 27 GB in Icarus, so node mode
 keeps gates where the test traffic runs. These instances take the netlists of
@@ -740,8 +743,7 @@ make synth: the tile agent and the router of node 9, and the router and the
 five home units (lock, range, AMO, waiter and barrier) of the slice on node 5.
 The top's own netlist holds the glue that synthesis did not black-box, so
 every NI, the glue of both slices, the reset synchronizers and the flops of
-cmg_top are gates too.
-Every other unit instance (the remaining 15 tile agents and 14 routers, the
+cmg_top are gates too. Every other unit instance (the remaining 15 tile agents and 14 routers, the
 home units of the slice on node 10, the register block and the error log) is
 the unit's RTL as Yosys elaborates it: read_slang with the build's preset,
 proc, flatten and bwmuxmap, written out without techmap and renamed

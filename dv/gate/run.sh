@@ -170,11 +170,12 @@ if [ "$mode" = node ]; then
   words=()
   for unit in $units; do
     word=$folder/words/${unit}_rtl.v
-    if ! (cd "$root" && yosys -q -l "$folder/words/$unit.log" -p "read_verilog -lib $stub;
-      read_slang -D SYNTHESIS --compat=vcs --ignore-assertions --top $unit
-        -G Cfg=cmg_pkg::$preset -f rtl/cmg.f;
-      setattr -unset init; hierarchy -check -top $unit; proc; flatten; bwmuxmap; opt_clean;
-      rename $unit ${unit}_rtl; write_verilog -noattr $word") > /dev/null 2>&1; then
+    script="read_verilog -lib $stub"
+    script+="; read_slang -D SYNTHESIS --compat=vcs --ignore-assertions --top $unit"
+    script+=" -G Cfg=cmg_pkg::$preset -f rtl/cmg.f"
+    script+="; setattr -unset init; hierarchy -check -top $unit; proc; flatten; bwmuxmap"
+    script+="; opt_clean; rename $unit ${unit}_rtl; write_verilog -noattr $word"
+    if ! (cd "$root" && yosys -q -l "$folder/words/$unit.log" -p "$script") > /dev/null 2>&1; then
       tail -20 "$folder/words/$unit.log"
       echo "gate node: Yosys failed on $unit, log $folder/words/$unit.log"
       exit 1

@@ -752,7 +752,11 @@ carries no assertions. ``node_netlist.py`` binds each unit instance, copies a
 module that holds both forms, and fails unless each gate instance holds ASAP7
 cells and no word-level one does. It prints the binding with the cell count
 per instance. Icarus is stopped at 10 GB and after four hours in this mode
-(``GATE_MEMORY_KB`` and ``GATE_SECONDS``).
+(``GATE_MEMORY_KB`` and ``GATE_SECONDS``). Its compiler runs without the
+nodangle pass here, because that pass unlinks every merged clock event of the
+word-level units by walking the clock net, so its time grows with the product
+of those events and the flops in gates. The pass only deletes unused nets and
+merges events, and leaving it out costs memory.
 
 Make targets
 ============

@@ -73,6 +73,7 @@ done
 
 models=("$cells"/*RVT*.v "$cells/empty.v" "$root/dv/macros/fakeregfile_128x64.sv")
 status=0
+compile_flags=()
 
 times_of() {
   awk -F': ' '/Elapsed/ {time = $2} /Maximum resident/ {kb = $2}
@@ -85,7 +86,7 @@ simulate() {
   shift
   mkdir -p "$folder"
   if ! /usr/bin/time -v -o "$folder/compile.time" timeout "$limit" \
-    iverilog -g2012 -o "$folder/sim.vvp" "$@" > "$folder/compile.log" 2>&1; then
+    iverilog "${compile_flags[@]}" -g2012 -o "$folder/sim.vvp" "$@" > "$folder/compile.log" 2>&1; then
     grep -v ': sorry: ifnone' "$folder/compile.log" | tail -20
     echo "gate $name: compile FAILED after $(times_of "$folder/compile.time"), log $folder/compile.log"
     return 1
@@ -196,6 +197,19 @@ if [ "$mode" = node ]; then
     exit 1
   fi
   grep -v '_rtl ' "$folder/binding.txt"
+
+  # Icarus's nodangle pass merges the word-level units' clock events and unlinks
+  # each merged one from the clock net by walking the net, whose length grows with
+  # the flops in gates. With the tile node alone in gates it took 20 of the 26
+  # minutes of the compile. The compiler runs here from a copy of its tool folder
+  # whose vvp target leaves the pass out, which only costs memory.
+  base=$(iverilog-vpi --install-dir)
+  mkdir -p "$folder/ivl"
+  for file in "$base"/*; do
+    [ "$(basename "$file")" = vvp.conf ] || ln -sfn "$file" "$folder/ivl/"
+  done
+  grep -v '^functor:nodangle$' "$base/vvp.conf" > "$folder/ivl/vvp.conf"
+  compile_flags=(-B "$folder/ivl")
   simulate node -s tb_gate "$root/dv/gate/tb_gate.sv" "$folder/$top.v" "${gate_netlists[@]}" \
     "${words[@]}" "${models[@]}" || status=1
 fi

@@ -758,6 +758,8 @@ word-level units by walking the clock net, so its time grows with the product
 of those events and the flops in gates. The pass only deletes unused nets and
 merges events, and leaving it out costs memory.
 
+The README lists the result, wall time and memory of each mode that has run.
+
 Make targets
 ============
 

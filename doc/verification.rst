@@ -778,7 +778,6 @@ make elab     Yosys reads the whole design of each build and fails on an
               unintended latch, combinational loop, undriven or multiply
               driven net
 make formal   the SymbiYosys proofs of the formal section above
-make gate     the gate-level runs above, outside CI
 ============= ===============================================================
 
 The top-level tests fall into four groups: queue locks, recovery and the

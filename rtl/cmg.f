@@ -26,8 +26,13 @@ rtl/cmg_slice_errors.sv
 rtl/cmg_waiter_first.sv
 rtl/cmg_waiter_answer.sv
 rtl/cmg_waiter.sv
+rtl/cmg_range_pkg.sv
+rtl/cmg_range_count.sv
 rtl/cmg_range_groups.sv
 rtl/cmg_range_answers.sv
+rtl/cmg_range_front.sv
+rtl/cmg_range_compare.sv
+rtl/cmg_range_entries.sv
 rtl/cmg_range_home.sv
 rtl/cmg_slice_local.sv
 rtl/cmg_slice_merge.sv

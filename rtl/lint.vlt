@@ -47,3 +47,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cmg_agent_window.sv" -match "*Bits of fu
 
 // a unit reads only its own fields of the register configuration
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cmg_amo_unit.sv" -match "*'csr_cfg_i'*"
+
+// range home stages read the fields of the request and operation that concern them
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cmg_range_front.sv" -match "*'cmp_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cmg_range_front.sv" -match "*'dec_op_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cmg_range_entries.sv" -match "*'in_i'*"

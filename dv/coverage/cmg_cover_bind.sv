@@ -132,7 +132,7 @@ bind cmg_csr cmg_cover_csr u_cov_csr (
     .wait_max_full(wait_max_q[0] == '1)
 );
 
-bind cmg_range_home cmg_cover_range u_cov_range (
+bind cmg_range_entries cmg_cover_range u_cov_range (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .nested         (dec_valid_q && dec_op_q.op == OpGroup && own_inside),
@@ -141,7 +141,7 @@ bind cmg_range_home cmg_cover_range u_cov_range (
     .full_on_arrival(refuse_full && !dec_op_q.in_pass),
     .full_in_pass   (refuse_full && dec_op_q.in_pass),
     .grant_in_pass  (grant && dec_op_q.in_pass),
-    .purge_held     (purge_take && purge_held != '0)
+    .purge_held     (purge_i && purge_held != '0)
 );
 
 bind cmg_amo_unit cmg_cover_amo u_cov_amo (

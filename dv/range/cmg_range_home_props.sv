@@ -13,7 +13,7 @@ module cmg_range_home_props
     input logic [Domains-1:0][Entries-1:0][RangeAddrW-1:0] last_q
 );
 
-  // codes of the home's entry_state_e
+  // codes of entry_state_e
   localparam logic [1:0] Free = 2'd0;
   localparam logic [1:0] Collect = 2'd1;
   localparam logic [1:0] Wait = 2'd2;
@@ -177,9 +177,9 @@ module cmg_range_home_props
 
 endmodule
 
-bind cmg_range_home cmg_range_home_props #(
-    .Domains($size(state_q)),
-    .Entries(Cfg.range_entries)
+bind cmg_range_entries cmg_range_home_props #(
+    .Domains(Domains),
+    .Entries(Entries)
 ) u_range_props (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # usage: dv/range/m29_probe.sh [work folder]
 # Shows why mutant M29 is neither killed nor equivalent. The mutated view loop
-# of cmg_range_home also visits index 4, reads bank[4] of a 4-entry bank for
+# of cmg_range_entries also visits index 4, reads bank[4] of a 4-entry bank for
 # domain 0, and is copied here into a small module with its original.
 # Verilator must print the same values for both loops, and eqy must fail,
 # because by the language the out-of-range read is X.
@@ -13,7 +13,7 @@ mkdir -p "$work"
 cd "$work"
 
 line=$(awk '/function automatic tag_vec_t tag_view/ {found = 1} found && /index < Domains/ {print; exit}' \
-  "$root/rtl/cmg_range_home.sv")
+  "$root/rtl/cmg_range_entries.sv")
 test -n "$line"
 
 make_view() {

@@ -188,14 +188,14 @@ module range_formal
     for (int domain = 0; domain < Domains; domain++) begin
       wide_entry[domain] = 1'b0;
       for (int entry = 0; entry < Entries; entry++) begin
-        entry_state[domain][entry] = 2'(u_home.state_q[domain][entry]);
-        entry_tile[domain][entry]  = u_home.tile_q[domain][entry];
-        entry_tag[domain][entry]   = u_home.tag_q[domain][entry];
-        entry_base[domain][entry]  = AddrW'(u_home.base_q[domain][entry]);
-        entry_last[domain][entry]  = AddrW'(u_home.last_q[domain][entry]);
+        entry_state[domain][entry] = 2'(u_home.u_entries.state_q[domain][entry]);
+        entry_tile[domain][entry]  = u_home.u_entries.tile_q[domain][entry];
+        entry_tag[domain][entry]   = u_home.u_entries.tag_q[domain][entry];
+        entry_base[domain][entry]  = AddrW'(u_home.u_entries.base_q[domain][entry]);
+        entry_last[domain][entry]  = AddrW'(u_home.u_entries.last_q[domain][entry]);
         if (entry_state[domain][entry] != Free
-            && (u_home.base_q[domain][entry] >= RangeAddrW'(4)
-                || u_home.last_q[domain][entry] >= RangeAddrW'(8))) begin
+            && (u_home.u_entries.base_q[domain][entry] >= RangeAddrW'(4)
+                || u_home.u_entries.last_q[domain][entry] >= RangeAddrW'(8))) begin
           wide_entry[domain] = 1'b1;
         end
       end

@@ -617,6 +617,24 @@ groups are timed in the tile agent. The waiting groups of each domain are
 ordered by ``cmg_range_groups``, and the answers and purge markers leave
 through the 4-entry queue of ``cmg_range_answers``.
 
+The home is divided by pipeline stage into the modules below, which
+``cmg_range_home`` connects. The module boundaries add no register, so the
+cycle counts in this section hold across them. ``cmg_range_pkg`` holds the
+entry states and the operation codes that the stages share.
+
+=====================  ====================================================
+module                 contents
+=====================  ====================================================
+``cmg_range_front``    input queue and register, request decode, wake pass
+                       sequencer and stream stage
+``cmg_range_compare``  compare stage 1
+``cmg_range_entries``  entry banks and their domain views, purge counts,
+                       compare stage 2 with the decision, and the events
+``cmg_range_groups``   waiting groups of one domain in age order
+``cmg_range_answers``  answer and purge marker queue
+``cmg_range_count``    adder-tree count of the set bits of an entry vector
+=====================  ====================================================
+
 Storage
 -------
 

@@ -250,7 +250,6 @@ failing CI.
 | CI time | missed target | 3,019 s in the last CI run and 4,528 s in the rehearsal on a shared machine, against the 30-minute aim. The range-home proofs added about 20 minutes to the formal step, which runs beside the builds, and noc_large_latency (next rows) bounds the test step |
 | top-level test builds | CI time | Verilator 5.052 writes every scheduled function once per instance, so the C++ of top_small is 136 MB, of which the tile agents take 34 MB and the slices 27 MB. Its hierarchical mode stops with an internal error on the type parameters. The top-level builds now compile in 4 jobs, which cut the peak memory of top_small from 3.06 to 1.82 GB |
 | noc_large_latency | run time | the test needs about 17 minutes of CPU (every node pair of the 8x8 mesh at zero load) against the suite's 30-minute limit per run, and took 1,742 s in the CI rehearsal below while layouts shared the machine |
-| cmg_range_home source | house style | 978 lines, of which about 870 come before its assertions, past the 600-line guide, after the answer queue moved into cmg_range_answers |
 | interrupt status bit 1 | behaviour to note | the error bit is set in every cycle the error log is non-empty, so writing 1 clears it only once the log is empty |
 
 Weaknesses found by reading or by the benches, not yet covered:

@@ -83,7 +83,7 @@ module cmg_range_home #(
     end
   end
 
-  // input register, pass sequencer and stream stage
+  // connections between the stages
   request_t                                          in_request;
   state_vec_t                                        in_state;
   tile_vec_t                                         in_tile;

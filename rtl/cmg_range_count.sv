@@ -25,4 +25,12 @@ module cmg_range_count #(
 
   assign count_o = count_bits(bits_i);
 
+  // assertions
+`ifndef SYNTHESIS
+  always_comb begin
+    assert (count_o == CountW'($countones(bits_i)))
+    else $error("adder tree count differs from the number of set bits");
+  end
+`endif
+
 endmodule

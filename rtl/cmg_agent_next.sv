@@ -199,6 +199,20 @@ module cmg_agent_next
     return flit;
   endfunction
 
+  // home and successor nodes of every register, ahead of the release select
+  // The release index arrives late from the window decode, so the lock hash, the
+  // slice table and the successor's node are found per register and only the
+  // results are selected.
+  cmg_node_t home_node[NumNext];
+  cmg_node_t succ_node[NumNext];
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumNext; i++) begin
+      home_node[i] = Cfg.slice_node[cmg_lock_slice(Cfg, {regs_q[i].word, 3'b000})];
+      succ_node[i] = cmg_tile_node(Cfg, regs_q[i].succ_tile);
+    end
+  end
+
   // launch messages
   always_comb begin
     next_reg_t held;
@@ -209,8 +223,10 @@ module cmg_agent_next
       launch_req_o = lock_req(MsgAcq, acq_addr_i[LockAddrW-1:3], 1'b0, '0, acq_index_o);
     end else begin
       launch_req_o = lock_req(MsgRel, held.word, held.poison && !rel_clear_i, '0, rel_index_i);
+      launch_req_o.hdr.dst = home_node[rel_index_i];
     end
     launch_rsp_o = handoff_grant(held.succ_tile, held.succ_next, held.poison && !rel_clear_i);
+    launch_rsp_o.hdr.dst = succ_node[rel_index_i];
   end
 
   // deferred messages

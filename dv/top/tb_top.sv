@@ -197,6 +197,12 @@ module tb_top #(
       .apb_rsp_i(apb_rsp)
   );
 
+  // cycles spent in tile reset, so that a thread can tell that a reset met its operation
+  longint unsigned tile_reset_cycles[NumTiles] = '{default: 0};
+  always @(posedge clk) begin
+    for (int unsigned t = 0; t < NumTiles; t++) if (!tile_rst_n[t]) tile_reset_cycles[t]++;
+  end
+
   // outputs held low through reset
   logic reset_edge_seen = 1'b0;
   always @(posedge clk) begin

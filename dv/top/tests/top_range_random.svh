@@ -13,6 +13,7 @@
     range_item_t items[$];
     logic [5:0] status;
     int unsigned n = $urandom_range(3, 1);
+    longint unsigned resets = tile_reset_cycles[t];
     for (int unsigned i = 0; i < n; i++) begin
       logic [AxiDataW-1:0] offset = outer.size > 1 ? {$urandom} % outer.size : 0;
       logic [AxiDataW-1:0] room = outer.size - offset;
@@ -21,8 +22,9 @@
     range_group(t, w, d, items, -1);
     settle(t, w, status);
     if (range_halt) return;
+    // after a tile reset, MISUSE as in range_thread
     if (status != RangeHeld && status != RangeFull && status != RangeCut &&
-        status != RangeIdle) begin
+        status != RangeIdle && (status != RangeMisuse || tile_reset_cycles[t] == resets)) begin
       error($sformatf("tile %0d nested group ended %0h", t, status));
     end
     if (status == RangeHeld) begin
@@ -40,6 +42,7 @@
       int unsigned d = domains[$urandom_range(domains.size() - 1, 0)];
       int unsigned n = $urandom_range(MaxRangeItems, 1);
       bit misuse = n > 1 && $urandom_range(15, 0) == 0;
+      longint unsigned resets = tile_reset_cycles[t];
       range_item_t items[$];
       logic [5:0] status;
       for (int unsigned i = 0; i < n; i++) items.push_back(random_span(40'h1000 * (d + 1)));
@@ -51,7 +54,16 @@
       if (range_halt) return;
       // a tile reset leaves the window IDLE, which the model checks
       if (status == RangeCut || status == RangeIdle) continue;
-      if (misuse ? status != RangeMisuse : status != RangeHeld && status != RangeFull) begin
+      // A launch queued during a tile reset is presented after it. The window then ends MISUSE
+      // for a RANGE_ADD that sees the cleared ARG0 or a RANGE_BEGIN with no item, so a group
+      // that met a reset may end in any final code, and the model checks which.
+      if (tile_reset_cycles[t] != resets) begin
+        if (status != RangeHeld && status != RangeFull && status != RangeMisuse) begin
+          error($sformatf("tile %0d group of %0d items cut by a tile reset ended %0h", t, n,
+                          status));
+        end
+      end else if (misuse ? status != RangeMisuse :
+                   status != RangeHeld && status != RangeFull) begin
         error($sformatf("tile %0d group of %0d items ended %0h", t, n, status));
       end
       if (status == RangeHeld) begin
@@ -91,15 +103,20 @@
   task automatic range_tile_pulse(int unsigned t, int unsigned length);
     int unsigned number;
     axi_result_t first;
+    bit stopped;
     @(negedge clk);
     tile_rst_n[t] = 1'b0;
     repeat (length) @(posedge clk);
     number = post_read(t, PageTileInfo);
     @(negedge clk);
     tile_rst_n[t] = 1'b1;
+    // A core gated when its reset came restarts only after wake, which can be as late as the
+    // first edge after a short reset. The core samples frozen at that edge, and the controller
+    // may clear it in the same edge, so the value is taken before it.
+    stopped = frozen[t];
     @(posedge clk);
     @(negedge clk);
-    if (!axi_req[t].ar_valid && !frozen[t]) begin
+    if (!axi_req[t].ar_valid && !stopped) begin
       error($sformatf("tile %0d access not presented after its reset", t));
     end
     wait_result(number, first);

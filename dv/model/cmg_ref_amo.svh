@@ -44,6 +44,7 @@
   } amo_word_t;
 
   bit amo_unsupported = 1'b0;
+  bit amo_trace = 1'b0;
   int unsigned amo_next_id = 1;
   amo_op_t amo_ops[int unsigned];
   int unsigned amo_round[int unsigned][$];
@@ -102,6 +103,10 @@
     amo_op_t op;
     int unsigned word;
     int unsigned id;
+    if (amo_trace) begin
+      $display("amo [%0d] tile %0d window %0d launch %0h data %0h arg0 %0h", cycle, t, w, offset,
+               data, arg[t][w][0]);
+    end
     win[t][w].state = WinDone;
     win[t][w].code = StMisuse;
     if ((size64 && sync_addr[2:0] != 0) || (!size64 && sync_addr[1:0] != 0) ||
@@ -199,6 +204,7 @@
   // final STATUS of an AMO or WAIT_ADDR seen by a STATUS or WAIT read
   function automatic void amo_observe(int unsigned t, int unsigned w, logic [3:0] code);
     int unsigned id = win[t][w].items;
+    if (amo_trace) $display("amo [%0d] tile %0d window %0d seen %0h", cycle, t, w, code);
     win[t][w].state = WinDone;
     win[t][w].code = code;
     win[t][w].op = OpNone;
@@ -781,4 +787,5 @@
 
   initial begin
     if ($test$plusargs("amo_unsupported")) amo_unsupported = 1'b1;
+    if ($test$plusargs("amo_trace")) amo_trace = 1'b1;
   end

@@ -50,12 +50,17 @@
       if (result.aborted || result.resp != AxiRespOkay) begin
         error($sformatf("tile %0d first access after reset answered %0d", t, result.resp));
       end
-      amo_waiting[t].delete();
     end
     amo_stop = 1'b0;
 
-    // the launch waited for the clearing and saw zero; ARG0 has no reset, so only the old value
-    // is predicted
+    // A launch queued while rst_ni was low is presented after it, so a cut thread can leave a
+    // WAIT_ADDR pending on a pool word. A wake-all of every pool word ends it before its window
+    // is used again.
+    wait_cycles(300);
+    amo_sweep();
+    amo_collect();
+
+    // the launch waited for the clearing and saw zero
     finish_window(0, 8, status);
     if (status != {2'b00, StOk}) error($sformatf("AMO launched at reset end ended %0h", status));
     begin

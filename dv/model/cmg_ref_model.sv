@@ -406,6 +406,7 @@ module cmg_ref_model #(
                                       bit wait_read, longint unsigned ar_cycle);
     logic [5:0] options[$];
     bit ok = 1'b0;
+    bit current = 1'b0;
     bit irq = irq_possible(t, ar_cycle);
     window_t state = win[t][w];
     if (data[63:6] != 0) fail($sformatf("tile %0d window %0d STATUS upper bits %s", t, w, hex(data)));
@@ -422,6 +423,9 @@ module cmg_ref_model #(
       return;
     end
     status_options(state, options, wait_read, irq);
+    foreach (options[i]) begin
+      if (options[i] == data[5:0]) current = 1'b1;
+    end
     if (ar_cycle <= settle_cycle[t][w]) status_options(win_prev[t][w], options, wait_read, irq);
     foreach (options[i]) begin
       if (options[i] == data[5:0]) ok = 1'b1;
@@ -431,6 +435,9 @@ module cmg_ref_model #(
                      wait_read ? "WAIT" : "STATUS", hex(data[5:0]), state.state, state.code));
       return;
     end
+    // A read that raced a launch and shows only the state before it says nothing about the
+    // launch. Taken as its outcome, an IDLE would end a pending AMO with code 0.
+    if (!current) return;
     if (state.state == WinPending && state.op == OpRange) begin
       range_prompt_check(t, w, data[3:0], wait_read, ar_cycle);
     end

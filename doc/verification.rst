@@ -51,8 +51,8 @@ NACKs and evictions are not predicted at the top level. The model also
 holds, per domain, the held and waiting range groups with their age and the
 capacity block, per slice the sync words and the waiters on each word in
 arrival order, per barrier the arrivals of the running episode, and per
-slice the counters. ARG0 and ARG1 have no reset, and the model does not yet
-treat them as unknown after a reset for RANGE_ADD (see the known issues).
+slice the counters. ARG0 and ARG1 read zero after rst_ni and after a tile
+reset, and the model clears them on both.
 
 Units and their benches
 =======================

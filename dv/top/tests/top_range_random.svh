@@ -281,7 +281,7 @@
     join_none
     wait_cycles(6);
 
-    // ARG0 has no reset, so tile 0 writes it first
+    // tile 0 sets its ARG0 first
     for (int unsigned t = 0; t < NumTiles; t++) begin
       set_traffic(t, 0, 0);
       first_ops[t] = t == 0 ? post_write(0, reg_addr(9, WinArg0), 64'h40) :

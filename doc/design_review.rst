@@ -277,3 +277,75 @@ Later changes
      - barrier_tag_rows, barrier_tag_rows_large, barrier_single,
        syn/run_synth.sh cmg_barrier (68,094 cells before, 20,416 after, small
        build)
+   * - 10
+     - The router is laid out as its input and output halves, and the SDC
+       gives the ports between them 20% of the period instead of 40%,
+       because the input half missed setup by 82.2 ps. That eases the path
+       from an output's credit flags through an input's pick into the
+       output's switch, which exists only inside one router, so neither
+       half's layout says whether the router closes.
+     - medium
+     - The router is laid out whole from the same config and SDC, and the
+       sibling-half budget is removed from the SDC.
+     - make pnr PNR_UNIT=cmg_noc_router (met: +572.0 ps setup and +31.5 ps hold at the slow corner, 41,062 cells)
+   * - 11
+     - ``make synth`` times every unit alone against 40% port budgets, so a
+       path from a flop or RAM in one unit to a flop in another (the tag of
+       a barrier answer, read from the tag RAM and passed through the
+       slice's combinational merge to the NI) is never timed whole.
+     - medium
+     - ``make sta`` links the netlists of a ``make synth`` run and times the
+       paths that cross unit ports whole. For a tile node and a slice node
+       the worst such path has +583.9 ps between registers, and every path
+       out of cmg_barrier at least +868.6 ps, so no RTL change was needed.
+     - STA_NODES="4 5" make sta SYNTH_TOP=cmg_small
+   * - 12
+     - The dispatch queues and event register of cmg_slice sit outside every
+       home unit and were neither synthesized alone nor laid out, so some
+       cells of the small build are in no layout.
+     - low
+     - They are moved into cmg_slice_dispatch and cmg_slice_events, which
+       are laid out, and cmg_slice holds only instances. The 492 cells of
+       cmg_top outside every unit are listed in the README.
+     - make pnr PNR_UNIT="cmg_slice_dispatch cmg_slice_events", the qlock
+       bench, top_acquire_latency, top_barrier_all
+   * - 13
+     - The gate-level bench had run only on the RTL. Run on a netlist, it
+       drove tile 15 - t where it meant tile t, because the netlist flattens
+       each unpacked port array with element 0 in the highest bits.
+     - medium
+     - The bench and its RTL wrapper follow the netlist's order, and a
+       ``node`` mode runs the bench with one tile node and one slice node in
+       gates, choosing tiles and addresses so that every phase passes both
+       and counting their messages.
+     - make gate GATE_MODE=node, make gate GATE_MODE=rtl
+   * - 14
+     - cmg_range_home holds about 870 lines of logic before its assertions,
+       past the 600-line limit of the house style.
+     - low
+     - It is split by stage into cmg_range_front, cmg_range_compare,
+       cmg_range_entries and cmg_range_count, each with its own assertions,
+       with no change of logic or timing.
+     - every range bench test, range_overlap, range_group, range_order,
+       range_cover, M28, M30
+   * - 15
+     - In the layout of cmg_agent_next the late release index from the
+       window decode selects a NEXT register whose lock word is then hashed
+       to its home slice, a path straight through the unit that misses the
+       20% left by the port budgets by 41.3 ps.
+     - medium
+     - The home and successor nodes of every register are found before the
+       select, so only the selected result waits for the index.
+     - make pnr PNR_UNIT=cmg_agent_next, syn/run_synth.sh cmg_agent_next
+       (+0.03 ps before, +109.1 ps after), every agent bench test,
+       top_acquire_latency, top_handoff_latency
+   * - 16
+     - ``.ci/run`` used 184 minutes of CPU, so a machine with 2 cores would
+       need at least 92 minutes of the 120-minute limit.
+     - medium
+     - The network's zero-load sweep packs pairs with disjoint XY paths into
+       rounds, mutant copies reuse unchanged C++ through a compiler cache,
+       and every timed run gets a core of its own. The run prints its CPU
+       time by step. It now takes 160 minutes of CPU, still above the 150
+       that would leave 2 cores a margin, and the miss is listed.
+     - .ci/run (9,583 s of CPU, 2,112 s wall on 8 cores)

@@ -1388,40 +1388,41 @@ than a shared machine could spare. ``STA_NODES`` keeps the tile agents,
 routers and slices of the nodes listed and leaves the units of the others as
 empty modules with the same ports. The glue, cmg_csr and cmg_recovery_log
 stay whole. ``STA_NODES="4 5" make sta SYNTH_TOP=cmg_small`` times node 4 (a
-tile node) and node 5 (a slice node next to it) in 2 min 25 s and 2.3 GB:
+tile node) and node 5 (a slice node next to it) in 2 min 31 s and 2.3 GB:
 
 ================  ==================  ==================================================
 pass              worst crossing      path
 ================  ==================  ==================================================
 port delays       +299.2 ps           wait_ack_i to axi_rsp_o through cmg_tile_agent
-registers only    +608.4 ps           read pointer of the cmg_qlock_home answer queue,
+registers only    +583.9 ps           read pointer of the cmg_qlock_home answer queue,
                                       through the slice's response merge, the NI's
                                       class arbiter and the merge's ready back to
-                                      the episode queue of cmg_barrier (42 levels)
+                                      the episode queue of cmg_barrier
 ================  ==================  ==================================================
 
 The port-delay figure is also the worst path of the nodes timed, and no
-crossing path fails. ``STA_NODES="0 9 10"``, a corner tile node and the
-other slice node with its neighbour, gives the same figures. Between registers, the worst crossing slack at the
-ports of each unit is:
+crossing path fails. On the netlists of an earlier run, ``STA_NODES="0 9
+10"``, a corner tile node and the other slice node with its neighbour, gave
+the same figures as nodes 4 and 5. Between registers, the worst crossing
+slack at the ports of each unit is:
 
 ================  ============  ============
 unit              into          out of
 ================  ============  ============
-cmg_tile_agent    +927.6 ps     +1,018.0 ps
-cmg_noc_router    +864.7 ps     +1,493.2 ps
-cmg_range_home    +830.2 ps     +646.7 ps
-cmg_waiter        +868.8 ps     +690.6 ps
-cmg_barrier       +608.4 ps     +893.0 ps
-cmg_amo_unit      +883.9 ps     +643.3 ps
-cmg_qlock_home    +883.0 ps     +608.4 ps
+cmg_tile_agent    +926.2 ps     +1,013.1 ps
+cmg_noc_router    +846.1 ps     +1,492.6 ps
+cmg_range_home    +841.2 ps     +599.8 ps
+cmg_waiter        +850.2 ps     +666.2 ps
+cmg_barrier       +583.9 ps     +868.6 ps
+cmg_amo_unit      +869.1 ps     +618.9 ps
+cmg_qlock_home    +867.8 ps     +583.9 ps
 cmg_csr           +1,603.4 ps   +1,603.4 ps
 cmg_recovery_log  +1,603.4 ps   +1,603.4 ps
 ================  ============  ============
 
 A barrier answer whose tag comes from the tag RAM read data passes the
 slice's response merge and the NI into the router in the same cycle. It is
-one of the paths out of cmg_barrier, none of which has less than +893.0 ps.
+one of the paths out of cmg_barrier, none of which has less than +868.6 ps.
 
 Unit layouts
 ------------
@@ -1437,51 +1438,47 @@ slack, a DRC violation or an unrouted net. Both corners read the same
 fakeregfile liberty, which has one corner only.
 
 An ASAP7 layout of 60,000 cells needs about 18 GB of the 24 GB of a build
-machine, so a unit past 40,000 cells goes as its submodules or at the
-reduced preset (``CmgCfgReduced``). The cells are those of ``make synth
+machine, and the detailed route of the whole router (41,062 cells) peaked at
+14.7 GB, so a unit past 40,000 cells goes as its submodules or at the reduced
+preset (``CmgCfgReduced``). The cells are those of ``make synth
 SYNTH_TOP=cmg_small`` at full size:
 
 ================  ===========================================  ===========
 unit              laid out as                                  cells
 ================  ===========================================  ===========
-cmg_csr           whole                                        10,338
-cmg_recovery_log  whole                                        10,451
+cmg_csr           whole                                        10,316
+cmg_recovery_log  whole                                        10,385
 cmg_noc_ni        whole, without and with a slice              961, 5,068
-cmg_noc_router    cmg_noc_input and cmg_noc_output             40,645
-cmg_tile_agent    cmg_axi_sub, cmg_gate_ctl, cmg_recovery,     47,805
+cmg_noc_router    whole                                        40,645
+cmg_tile_agent    cmg_axi_sub, cmg_gate_ctl, cmg_recovery,     49,941
                   cmg_agent_next, cmg_agent_msg and
                   cmg_agent_window
-cmg_slice         cmg_slice_local, cmg_slice_merge and         17,232
+cmg_slice         cmg_slice_dispatch, cmg_slice_events,        17,552
+                  cmg_slice_local, cmg_slice_merge and
                   cmg_slice_errors, without the home units
 cmg_amo_unit      whole                                        15,593
 cmg_qlock_home    whole                                        11,146
-cmg_barrier       reduced preset                               59,587
+cmg_barrier       whole                                        21,013
 cmg_waiter        reduced preset                               142,510
-cmg_range_home    reduced preset                               284,855
+cmg_range_home    reduced preset                               290,000
 ================  ===========================================  ===========
 
-The request queues and dispatch of cmg_slice itself (about 10,700 cells)
-and the reset synchronizers of cmg_top are not laid out on their own. The
-large build is synthesized and timed only.
+cmg_slice and cmg_tile_agent hold only instances, apart from the 23 cells of
+the tile agent's clock-gate control, which cmg_gate_ctl's layout holds. The
+reset synchronizers, the per-tile doorbell and error-interrupt flops and the
+per-row configuration registers of cmg_top (492 cells in all) are not laid
+out, because each belongs to one tile or one row. The large build is
+synthesized and timed only.
 
-``make pnr PNR_UNIT=cmg_noc_ni`` gives:
+The cells of a layout include the hold buffers of clock tree synthesis and
+leave out fill, decap and tap cells. A unit with many ports on few cells is
+placed at a lower utilization to give its pins enough perimeter
+(``PNR_UTILIZATION_<unit>`` in the Makefile): cmg_noc_ni has 1,109 ports on
+86 um2 of cells and is placed at 12%, and cmg_slice_events has 632 ports and
+is placed at 30%. At the default 40% the pin placer stops on both.
 
-==========  =====  =========  ========  ========  =========  =======  ===  ========
-unit        cells  area       setup WC  hold WC   setup BC   hold BC  DRC  unrouted
-==========  =====  =========  ========  ========  =========  =======  ===  ========
-cmg_noc_ni  1,418  115.4 um2  +67.6 ps  +25.0 ps  +275.0 ps  +5.5 ps  0    0
-==========  =====  =========  ========  ========  =========  =======  ===  ========
-
-The cells include the 194 hold buffers of clock tree synthesis and leave out
-fill, decap and tap cells. cmg_noc_ni has 1,109 ports on 86 um2 of cells, so
-it is placed at 12% utilization (``PNR_UTILIZATION_cmg_noc_ni`` in the
-Makefile) to give the pins enough perimeter. At the default 40% the pin
-placer stops.
-
-The first layout of cmg_csr, with the port delays counted from the clock
-root, stopped in clock tree synthesis at the flow's buffer limit after 2,172
-hold buffers, with a worst hold slack of -177.8 ps left on inputs registered
-directly (``event_q``). With the delays counted from a flop it needed 196
-hold buffers and had no setup or hold violation after global routing, but
-its detailed routing was killed when the shared machine ran out of memory.
-The other units have not been laid out yet.
+The port delays count from the clock at a flop of the unit, not from the
+clock root. Counted from the root, cmg_csr's first layout stopped in clock
+tree synthesis at the flow's buffer limit after 2,172 hold buffers, with a
+worst hold slack of -177.8 ps left on inputs registered directly
+(``event_q``). Counted from a flop, it needed 196 hold buffers.

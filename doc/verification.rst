@@ -732,19 +732,19 @@ slice in each phase, and fails a phase that has none of either. At the end it
 checks the messages below, taken at the ports of tile 9's agent, of the
 slice and at the south input of node 9's router.
 
-=========================================  ========
-messages                                   expected
-=========================================  ========
-ACQ, STAT, REL, AMO, BARRIER from tile 9   1 each
-GRANT into tile 9, sent by tile 13         1
-REL_DONE, AMO_RSP, BARRIER_RSP into tile 9 1 each
-ACQ into the slice                         2
-STAT into the slice                        1
-REL into the slice                         1 or 2
-AMO into the slice                         3
-BARRIER into the slice                     2
-ACQ, AMO, BARRIER of tile 13 into node 9   1, 2, 1
-=========================================  ========
+===========================================  ========
+messages                                     expected
+===========================================  ========
+ACQ, STAT, REL, AMO, BARRIER from tile 9     1 each
+GRANT into tile 9, sent by tile 13           1
+REL_DONE, AMO_RSP, BARRIER_RSP into tile 9   1 each
+ACQ into the slice                           2
+STAT into the slice                          1
+REL into the slice                           1 or 2
+AMO into the slice                           3
+BARRIER into the slice                       2
+ACQ, AMO, BARRIER of tile 13 into node 9     1, 2, 1
+===========================================  ========
 
 Tile 13 sends REL only if its release crossed the FWD that names tile 9, so
 the REL count is a range. The slice counters read over APB must show two

@@ -89,9 +89,9 @@ simulation adds the macro model with `dv/cmg_sim.f`.
 - A 5-port mesh router with three virtual channels, credit flow control and
   a 2-cycle hop, and network interfaces that add no cycle at zero load.
 
-`make pnr` is built, and 12 of its 20 units meet every check in layout, but
-the others have no finished layout yet (see the known issues), so no release
-is tagged.
+`make pnr` is built, and 17 of its 21 units meet every check in layout, but
+cmg_agent_window, cmg_amo_unit, cmg_waiter and cmg_range_home have no
+finished layout yet (see the known issues), so no release is tagged.
 
 ## Running
 
@@ -100,18 +100,23 @@ is tagged.
 | `make lint` | Verilator `-Wall` with the waivers of `rtl/lint.vlt`, and slang, on both builds |
 | `make elab` | Yosys `read_slang` of both builds, failing on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make formal` | the SymbiYosys proofs and cover runs of `dv/formal/proofs.lst` (router credit loop, buffer order, switch and arbiter bounds, queue-lock table, barrier release accounting, AMO serial order and the waiter's answers and wake order by k-induction, and bounded checks of the range home), each printed with its mode, depth and verdict |
-| `make test` | every Verilator build of `dv/*/builds.lst` and every test of `dv/*/tests.lst`, with line coverage and the cover points of `dv/coverage/` |
+| `make test` | every Verilator build of `dv/*/builds.lst` and every test of `dv/*/tests.lst`, with line coverage and the cover points of `dv/coverage/`, each build and run printed with its wall and CPU seconds (`make build` and `make run-tests` do the two halves) |
 | `make coverage` | merges the coverage files that `make test` left and reports line, branch and cover-point figures for `rtl/` (`dv/coverage/report.py`) |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
 | `make model` | the Murphi models of the queue-lock protocol (rumur, outside CI) |
 | `make synth` | ASAP7 synthesis of a whole build (`SYNTH_TOP`, cmg_large unless set), the large units as parallel jobs (`SYNTH_JOBS`, 2 unless set), timed by OpenSTA at the slow corner (outside CI) |
 | `make pnr` | the stock OpenROAD flow for ASAP7 from `syn/orfs/config.mk` and `syn/orfs/constraints.sdc`, one unit after another (`PNR_UNIT`, every unit unless set), and `syn/orfs/pnr_report.py` over the results (outside CI) |
-| `make gate` | the gate-level checks of a `make synth` run of cmg_small (`GATE_MODE`): each unit's netlist from X through reset in Icarus (`units`), `dv/gate/tb_gate.sv` on the whole netlist (`whole`), or the same bench on the RTL in Verilator (`rtl`) (outside CI) |
+| `make sta` | OpenSTA on the netlists of a `make synth` run (`SYNTH_TOP`), linked whole or around the nodes listed in `STA_NODES`: the worst setup path and the worst path that crosses units, with the port delays and between registers (outside CI) |
+| `make gate` | the gate-level checks of a `make synth` run of cmg_small (`GATE_MODE`, netlists from `GATE_SYNTH`, results in `GATE_OUT`): each unit's netlist from X through reset in Icarus (`units`), `dv/gate/tb_gate.sv` on the whole netlist (`whole`), the same bench with one tile node and one slice node in gates (`node`), or the bench on the RTL in Verilator (`rtl`) (outside CI) |
 | `syn/run_synth.sh <unit>` | ASAP7 synthesis and floorplan-stage timing of one unit, at `SYNTH_PRESET` if set (outside CI) |
 
-The test command is `make lint elab formal test`, then `make coverage` and
-`make mutants`, which is what `.ci/run` calls after installing any missing
-tool.
+The test command is `make build lint elab`, then `make run-tests formal`,
+then `make coverage mutants`, which is what `.ci/run` calls after installing
+any missing tool (ccache among them). It runs the three steps in that order,
+with the parts of each side by side so that every timed run has a core of its
+own, keeps a compiler cache for the mutant copies in a temporary folder, and
+ends with the CPU time of each step, the wall time, the core count and the
+total CPU time.
 
 ## Measured results
 
@@ -143,7 +148,7 @@ unless a row says otherwise. Targets are the customer's.
 | formal proofs | every property of the plan proved, bounded ones with their depth | 15 runs pass: 10 proofs by k-induction (router credit loop, buffer order, arbiter, switch, queue-lock table, barrier releases, AMO serial order, the waiter's answers and wake order with a 4-entry table), the range home's three properties bounded at 16, 14 and 15 cycles, and 3 cover runs; 25 minutes in all in the CI rehearsal below, the longest proof 429 s | make formal |
 | RTL line and branch coverage | 90% and 90% | 99.2% of lines (2,880 of 2,903 line points) and 98.7% of branches (1,053 of 1,067) over the whole suite, no exclusion; all 249 cover points hit | make coverage |
 | planted faults | 30 drawn across the units, survivors proved or at most two waived | 26 of 30 killed, 3 proved equivalent (M18 and M12 by eqy, M07 by a SymbiYosys miter from reset), 1 waived (M29) | make mutants, dv/csr/m18_eqy.sh, dv/formal/mutants/m07_equiv.sh, dv/formal/mutants/m12_eqy.sh |
-| CI run, `.ci/run` on a clean clone with an empty HOME | under 45 minutes, aim 30 | 4,528 s (75 minutes) on an 8-core machine that three layouts and a fourth run of the flow shared, every check passing (285 tests, 15 formal runs, coverage, 26 mutants killed and 3 proved); the last CI run before this release's changes took 3,019 s | .ci/run |
+| CI run, `.ci/run` on a clean clone with an empty HOME | under 45 minutes, aim 30 | 2,112 s (35 minutes) wall and 9,583 s (160 minutes) of CPU on an 8-core machine that a layout shared, every check passing (285 tests, 15 formal runs, coverage, 26 mutants killed and 3 proved, M29 waived). CPU by step: builds 3,625 s (top_large alone 1,323 s), tests 2,719 s, mutants 1,783 s, elab 605 s, formal 443 s, lint 406 s | .ci/run |
 
 Synthesis at the slow corner, 2,350 ps clock, from `syn/run_synth.sh <unit>`
 (ASAP7, Yosys without ABC optimization, small modules flattened into their
@@ -156,7 +161,7 @@ the slacks are OpenSTA's on those netlists.
 | unit | preset | cells | worst setup slack | note |
 |---|---|---|---|---|
 | cmg_range_home | small | 257,715 | +366.9 ps | reg2reg +662.0 ps |
-| cmg_range_home | reduced | 33,935 | +339.4 ps | 2 domain banks; 60,510 cells with 4 |
+| cmg_range_home | reduced | 37,840 | +438.4 ps | 2 domain banks, split by stage; 33,935 cells and +339.4 ps before the split, which keeps the stage modules apart in synthesis |
 | cmg_tile_agent | small | 50,067 (54,394 after floorplan) | +241.1 ps | in2out from tile_clear_i, reg2reg +645 ps |
 | cmg_agent_core | small | 46,531 | not timed | synthesis only, the floorplan step was stopped; cmg_agent_window alone is 27,103 |
 | cmg_noc_router | small | 41,318 | +1,018 ps | earlier run, RTL unchanged since |
@@ -170,31 +175,36 @@ the slacks are OpenSTA's on those netlists.
 | cmg_qlock_home | reduced | 15,806 | +912.0 ps | table in flops |
 | cmg_csr | small | 10,012 | +218 ps | reg2reg +1,477 ps |
 | cmg_recovery_log | small | 9,699 | +988 ps | |
+| cmg_agent_next | small | 9,119 | +109.1 ps | in2out from rel_index_i; +0.03 ps before the home and successor nodes were found per register |
+| cmg_slice_dispatch | small | 10,465 | +243.8 ps | in2out from the request type to req_ready_o, reg2reg +1,827.4 ps |
+| cmg_slice_events | small | 420 | +1,320.9 ps | |
 
 `make synth SYNTH_TOP=cmg_tile_agent` keeps every submodule as its own
 module and times the whole netlist: 50,433 cells and +294.7 ps, worst path
 from tile_clear_i into the NEXT registers.
 
-`make synth` of both builds ran to its end with 2 jobs on a shared 8-core
-machine, with `SYNTH_ARGS=-noabc` and the flow's one-pass ABC area script,
-on the RTL before the range home's answer queue became its own module and
-before the register block's PSLVERR change. Every job has positive setup
-slack at the slow corner.
+`make synth` runs with `SYNTH_ARGS=-noabc` and the flow's one-pass ABC area
+script, with 2 jobs (`SYNTH_JOBS`). cmg_small was synthesized on the RTL of
+this release, and cmg_large on the RTL before the range home's answer queue
+became its own module, before the register block's PSLVERR change, the slice
+split, the range home split and the NEXT registers' node change, so its
+column describes that older RTL. Every job has positive setup slack at the
+slow corner.
 
-| module | cmg_small cells | slack | cmg_large cells | slack |
+| module | cmg_small cells | slack | cmg_large cells (older RTL) | slack |
 |---|---|---|---|---|
-| top glue | 58,590 | +1,252.0 ps | 232,972 | +1,244.0 ps |
-| cmg_tile_agent | 16 x 49,825 | +285.2 ps | 64 x 50,799 | +285.2 ps |
+| top glue | 59,220 | +1,233.8 ps | 232,972 | +1,244.0 ps |
+| cmg_tile_agent | 16 x 49,941 | +285.2 ps | 64 x 50,799 | +285.2 ps |
 | cmg_noc_router | 16 x 40,645 | +995.2 ps | 64 x 40,645 | +995.2 ps |
-| cmg_range_home | 2 x 283,229 | +366.3 ps | 8 x 284,080 | +421.8 ps |
+| cmg_range_home | 2 x 290,000 | +388.4 ps | 8 x 284,080 | +421.8 ps |
 | cmg_waiter | 2 x 142,510 | +990.1 ps | 8 x 142,949 | +959.4 ps |
 | cmg_barrier | 2 x 21,013 | +663.7 ps | 8 x 49,292 | +563.4 ps |
 | cmg_amo_unit | 2 x 15,593 | +442.9 ps | 8 x 15,611 | +442.9 ps |
 | cmg_qlock_home | 2 x 11,146 | +954.3 ps | 8 x 11,280 | +954.3 ps |
 | cmg_recovery_log | 10,385 | +964.2 ps | 26,432 | +764.5 ps |
-| cmg_csr | 10,338 | +210.2 ps | 38,267 | +198.2 ps |
-| whole build | 2,473,771 | +210.2 ps | 10,175,613 | +198.2 ps |
-| wall time | 53 min | | 44 min | |
+| cmg_csr | 10,316 | +214.7 ps | 38,267 | +198.2 ps |
+| whole build | 2,489,777 | +214.7 ps | 10,175,613 | +198.2 ps |
+| wall time | 11 min 14 s, on an 8-core machine shared with a layout | | 44 min, shared | |
 
 Layouts by `make pnr`, read by `syn/orfs/pnr_report.py` (slack in ps). A
 unit passes with every net routed, no router DRC violation, no negative slack
@@ -205,32 +215,82 @@ no logic cell in its 2 um halo.
 |---|---|---|---|---|---|---|---|---|---|---|
 | cmg_noc_ni | whole | 1,418 | 115.4 | +67.6 | +25.0 | +275.0 | +5.5 | 0 | 0 | met |
 | cmg_noc_ni with a slice | whole, HasSlice=1 | 5,482 | 689.8 | +45.9 | +11.0 | +267.7 | +11.8 | 0 | 0 | met |
-| cmg_csr | whole | 10,429 | 1,379.1 | +136.1 | +5.7 | +318.5 | +8.5 | 0 | 0 | met |
+| cmg_csr | whole | 10,414 | 1,377.9 | +87.8 | +9.0 | +296.1 | +10.9 | 0 | 0 | met |
+| cmg_recovery_log | whole | 10,920 | 1,591.8 | +638.5 | +22.1 | +1,007.2 | +10.6 | 0 | 0 | met |
+| cmg_qlock_home | whole, 8 macros | 7,888 | 3,302.1 | +532.8 | +28.5 | +1,116.8 | +16.4 | 0 | 0 | met |
+| cmg_slice_dispatch | whole | 10,771 | 1,596.3 | +128.6 | +36.1 | +315.2 | +19.5 | 0 | 0 | met |
+| cmg_slice_events | whole, 30% utilization | 1,068 | 108.9 | +1,223.3 | +24.1 | +1,318.2 | +20.4 | 0 | 0 | met |
 | cmg_slice_errors | whole | 1,805 | 257.1 | +254.8 | +20.0 | +370.1 | +17.2 | 0 | 0 | met |
 | cmg_slice_local | whole | 357 | 41.4 | +313.5 | +16.4 | +399.8 | +18.9 | 0 | 0 | met |
 | cmg_gate_ctl | whole | 40 | 4.7 | +410.7 | +8.9 | +442.7 | +9.9 | 0 | 0 | met |
 | cmg_slice_merge | whole | 35 | 3.7 | +275.5 | +6.8 | +379.9 | +11.2 | 0 | 0 | met |
-| cmg_noc_input | router submodule, 40% budgets on every port | 7,095 | 1,036.1 | -82.2 | +11.4 | +197.7 | +13.4 | 0 | 0 | missed setup |
-| cmg_noc_output | router submodule, 30% utilization | 2,180 | 258.0 | +112.1 | +19.6 | +299.8 | +18.1 | 0 | 0 | met |
+| cmg_noc_router | whole | 41,062 | 6,069.7 | +572.0 | +31.5 | +1,030.8 | +19.6 | 0 | 0 | met |
 | cmg_recovery | tile-agent submodule | 2,588 | 304.0 | +416.4 | +13.8 | +445.7 | +6.7 | 0 | 0 | met |
 | cmg_axi_sub | tile-agent submodule | 3,718 | 532.5 | +159.6 | +28.0 | +330.3 | +18.6 | 0 | 0 | met |
 | cmg_barrier | whole, 2 macros | 19,584 | 2,997.2 | +170.8 | +10.5 | +827.6 | +6.9 | 0 | 0 | met |
 | cmg_agent_msg | tile-agent submodule | 10,499 | 1,379.9 | +100.0 | +8.1 | +257.6 | +5.5 | 0 | 0 | met |
+| cmg_agent_next | tile-agent submodule | 8,621 | 992.8 | +61.6 | +14.4 | +258.1 | +5.6 | 0 | 0 | met at the second attempt, -41.3 ps at the first |
 
 `make pnr` lists every unit and how it goes. Most go whole at the small
-preset, the barrier among them. The router goes as cmg_noc_input and
-cmg_noc_output, and the output is placed at 30% utilization because its 1,093
-pins do not fit on the edge of a die at 40%. The tile agent goes as its six
+preset, the barrier and the router among them. The tile agent goes as its six
 submodules, because cmg_agent_core is 46,531 cells at the small preset. The
 logic of cmg_agent_core outside its submodules maps to no cell, and that of
 cmg_tile_agent to 23 cells of the clock-gate control, so the submodule
 layouts hold every cell of the tile agent but not the wires between them. The
-waiter (122,402 cells at the small preset) and the range home (33,935 cells
-with the reduced preset's 2 domain banks) go at `CmgCfgReduced`. The dispatch
-logic of cmg_slice outside its home units has not been synthesized on its own
-and is not laid out. The rows of cmg_noc_ni and cmg_csr come from runs before
-the report checked macros, and cmg_noc_output was laid out with 40% budgets on
-every port, before the SDC gave the ports between the router's halves 20%.
+waiter (122,402 cells at the small preset) and the range home (37,840 cells
+with the reduced preset's 2 domain banks) go at `CmgCfgReduced`. The slice's
+dispatch queues and event register are modules of their own, so cmg_slice
+holds only instances. The rows of cmg_noc_ni come from runs before the report
+checked macros.
+
+Of the small build's cells, 492 (211 of them flops, 95.8 um2) are in no
+layout row, and all are in cmg_top: the subsystem reset synchronizer, a
+two-flop tile-reset synchronizer, a doorbell flop and an error-interrupt flop
+per tile with the decode of the target tile, the tile-clear inverter per tile,
+and the configuration register per mesh row. Each belongs to one tile or one
+row, so a floorplan of the chip places it next to that tile or row. They were
+counted in a synthesis of cmg_small with every unit of `make pnr` as a black
+box.
+
+`make sta` links the netlists of a `make synth` run and times the paths that
+cross a unit's ports whole, which no job of `make synth` does. cmg_small whole
+reached 7.4 GB in OpenSTA before the crossing paths were traced, close to the
+script's 8 GB limit, and its runs beside the layouts were stopped for memory,
+so it was timed around one tile node and one slice node next to it (`STA_NODES="4 5" make sta SYNTH_TOP=cmg_small`), with the other
+units as empty modules. The reset synchronizer's output gate drives every
+reset pin of the build with no buffers before layout, so its arcs are cut, as
+the unit jobs treat that reset as an ideal port. On the netlists of the
+`make synth` run below, no path fails. Every path out of cmg_barrier,
+including the tag of a barrier answer through the slice's merge, has at
+least +868.6 ps. The run took 2 min 31 s and 2,343 MB.
+
+| pass | worst crossing slack | path |
+|---|---|---|
+| with the SDC's port delays at the top's ports | +299.2 ps | `wait_ack_i[11]` through cmg_tile_agent to its AXI response port, also the worst path of the nodes timed |
+| between registers | +583.9 ps | from the read pointer of the queue-lock home's answer queue through the slice merge, the NI's class arbiter and the merge's ready into the barrier's episode queue |
+
+The gate-level run `make gate GATE_MODE=node` runs `dv/gate/tb_gate.sv`
+(acquire, handoff, AMOs and a two-member barrier from tiles 13 and 9, all
+homed on slice 0 at node 5) in Icarus 13, zero-delay without SDF, with ASAP7
+netlists of `make synth` for the tile node `u_top.gen_node[9]` (its tile agent
+and router) and the slice node `u_top.gen_node[5]` (its router and the five
+home units of its slice), and the top's own netlist, which holds all 16 NIs
+and the glue of both slices, in gates too. The other 36 unit instances (15
+tile agents, 14 routers, the home units of the slice at node 10, cmg_csr and
+cmg_recovery_log) run as the RTL elaborated by Yosys (read_slang, proc,
+flatten, no technology mapping), not as gates. The bench counts the messages
+at tile 9's agent ports, at the slice's ports and at node 9's router, so each
+phase is known to pass through the gate-level tile and slice. It passed after
+418 cycles, with every control output known after reset, in 6 min 50 s wall
+(compile 3 min 2 s at 8.2 GB, run 3 min 18 s at 2.9 GB). The netlists came
+from a `make synth` run of the RTL before the slice and range home splits and
+the NEXT registers' node change, whose slice glue and range home differ in
+structure from this release's. Running the bench on the netlist first showed
+that it drove tile 15 - t where it meant tile t, because a netlist flattens
+each unpacked port array with element 0 in the highest bits, and the bench
+now follows that order.
+`make gate GATE_MODE=units` takes each unit's netlist from X through reset,
+and every control output is known afterwards.
 
 ## Known issues
 
@@ -240,16 +300,15 @@ failing CI.
 
 | item | kind | reason |
 |---|---|---|
-| make pnr | layouts not finished | the units in the layout table marked met pass every check. cmg_amo_unit, cmg_qlock_home, cmg_recovery_log, cmg_agent_next, cmg_agent_window, cmg_waiter and cmg_range_home have no finished layout yet (the AMO unit's first run was stopped by the out-of-memory killer in detailed routing while the machine was shared, and the range home's run had not finished), cmg_noc_input has no passing one (next row), and cmg_csr's row comes from a run before its PSLVERR change, so no release is tagged |
-| cmg_noc_input layout | setup missed at the first attempt | -82.2 ps at the slow corner on 184 endpoints, worst from credit_ready_i[0] to pick_flit_o[152], a path of 552 ps straight through the unit against the 470 ps that 40% port budgets leave. These ports connect the router's two halves, and the whole router meets the period with +995 ps in `make synth`, so the SDC gives their far side 20% of the period in the halves' layouts. The second attempt, with these budgets, had not finished |
-| gate-level test of the whole netlist | not run | Icarus stopped at its 8 GB limit after 1 min 41 s compiling the 2.47 million-cell netlist of cmg_small, and about 27 GB would be needed. `make gate GATE_MODE=units` took each unit's netlist from X through reset with every control output known afterwards (cmg_csr after its PSLVERR change, on a netlist of the unit alone), and `dv/gate/tb_gate.sv` (acquire, handoff, AMOs, a two-member barrier) passes on the RTL only |
-| make synth figures | RTL moved since | both builds were synthesized before the range home's answer queue became its own module and before the PSLVERR change of cmg_csr; cmg_csr alone after the change maps to +214.7 ps (`make synth SYNTH_TOP=cmg_csr`) |
+| make pnr | layouts not finished | the units in the layout table marked met pass every check. cmg_agent_window, cmg_amo_unit, cmg_waiter and cmg_range_home have no finished layout. A detailed route of the whole router peaked at 14.7 GB, so one such route runs at a time on a 24 GB machine. cmg_agent_window's second run was stopped by the out-of-memory killer in synthesis beside the router's first run, whose own detailed route was killed the same way. The AMO unit's first run was killed in detailed routing and it has not run again. The waiter and the range home (reduced preset, range home after its split) reached detailed routing and waited there for memory, and had not finished when this release was written. No release is tagged |
+| gate-level test of the whole netlist | not run, one tile node and one slice node instead | Icarus stopped at its 8 GB limit after 1 min 41 s compiling the 2.47 million-cell netlist of cmg_small, and about 27 GB would be needed. The gate-level run through one tile node and one slice node is described below the layout table |
+| make synth of cmg_large | older RTL | cmg_large was last synthesized before the range home's answer queue became its own module, the PSLVERR change of cmg_csr, the slice and range home splits and the NEXT registers' node change, and was not rerun on this release for the session's time; cmg_small was |
 | range home proofs | bounded | range_overlap, range_group and range_order are bounded at 16, 14 and 15 cycles, which reach a two-item grant and a refused overlap but neither a wake pass nor the capacity block. The range bench checks these with the same properties as concurrent SVA and with its own model, and the top-level tests with the reference model |
 | waiter proofs | smaller table | waiter_answer and waiter_wake_order close by k-induction on a 4-entry table; at 8 and 32 entries they did not finish in seven minutes. The concurrent SVA of the same properties runs at full size in the waiter bench. Every recorded WAIT answered at least once (a liveness property) is not proved |
 | M29 | waived mutant | the extra loop pass reads an out-of-range bank entry, which Verilator returns as the in-range one, so no simulation can kill it, and eqy cannot prove it through the X; reason in `dv/mutants/waivers.tsv` |
-| CI time | missed target | 3,019 s in the last CI run and 4,528 s in the rehearsal on a shared machine, against the 30-minute aim. The range-home proofs added about 20 minutes to the formal step, which runs beside the builds, and noc_large_latency (next rows) bounds the test step |
+| CI CPU time | missed target at the first attempt | 9,583 s (160 minutes) of CPU in the last rehearsal, against the 150 minutes that leave a machine with 2 cores a margin inside the 120-minute limit, down from 184 minutes. On 2 cores the run would need at least 80 minutes, and the estimate with its longest runs is 90 to 100. The wall time, 35 minutes on 8 cores, meets the 45-minute target but not the 30-minute aim. The top_large build (1,323 s of CPU for 405 MB of C++) and the mutant copies' builds are the largest parts left |
 | top-level test builds | CI time | Verilator 5.052 writes every scheduled function once per instance, so the C++ of top_small is 136 MB, of which the tile agents take 34 MB and the slices 27 MB. Its hierarchical mode stops with an internal error on the type parameters. The top-level builds now compile in 4 jobs, which cut the peak memory of top_small from 3.06 to 1.82 GB |
-| noc_large_latency | run time | the test needs about 17 minutes of CPU (every node pair of the 8x8 mesh at zero load) against the suite's 30-minute limit per run, and took 1,742 s in the CI rehearsal below while layouts shared the machine |
+| model_read_racing_launch | model weakness | a STATUS or WAIT read presented beside a launch on the same window, before its B, can show the window before or after the launch. The reference model ignores a value that fits only the earlier state, but takes a value that fits both the earlier state and an outcome of the launch as the launch's outcome, which can over-constrain the serial order check of the word. Found by reading the model, and no run has shown it |
 | interrupt status bit 1 | behaviour to note | the error bit is set in every cycle the error log is non-empty, so writing 1 clears it only once the log is empty |
 
 Weaknesses found by reading or by the benches, not yet covered:
@@ -262,11 +321,21 @@ Weaknesses found by reading or by the benches, not yet covered:
   WAIT read, with 12 cycles of slack, and after a PURGE from the reset
   tile's port reopening, which is later than the injection the
   specification counts from.
-- A path between the slice glue and a unit is timed only on the unit's side
-  in `make synth`, and the 40% port budgets let a path that crosses two
-  units add up to more than one period.
-- The tag of a barrier answer comes straight from the tag RAM's read data and
-  passes the slice's combinational merge; that path was timed at unit level
-  only.
+- `make sta` times the paths that cross units for one tile node and one
+  slice node only (next paragraph), before placement and with an ideal
+  clock, so the other nodes' tile agents and routers and the second slice
+  are timed only in their own jobs. Its worst crossing path, +583.9 ps
+  between registers, is a valid-to-ready path through four modules that
+  could lose margin in a layout.
+- Synthesis merges the four identical per-row copies of the configuration
+  register in cmg_top into one, which undoes the per-row registering.
+- The gate-level run is zero-delay without SDF and short. The range home and
+  the waiter are in gates but see no range or wait operation, and the
+  handoff GRANT crosses the gate-level router and tile, not the slice.
+- The network latency sweep derives its rounds and its disjointness check
+  from one XY path function of the bench, so a wrong path would be caught
+  only by the exact latency check or the path length check.
+- The time-outs of the test, proof and mutant runs are wall-clock ones, so
+  other work on the machine can make a run time out.
 - Both layout corners read the single-corner liberty of the register-file
   macro.

@@ -280,12 +280,11 @@ tile agents, 14 routers, the home units of the slice at node 10, cmg_csr and
 cmg_recovery_log) run as the RTL elaborated by Yosys (read_slang, proc,
 flatten, no technology mapping), not as gates. The bench counts the messages
 at tile 9's agent ports, at the slice's ports and at node 9's router, so each
-phase is known to pass through the gate-level tile and slice. It passed after
-418 cycles, with every control output known after reset, in 6 min 50 s wall
-(compile 3 min 2 s at 8.2 GB, run 3 min 18 s at 2.9 GB). The netlists came
-from a `make synth` run of the RTL before the slice and range home splits and
-the NEXT registers' node change, whose slice glue and range home differ in
-structure from this release's. Running the bench on the netlist first showed
+phase is known to pass through the gate-level tile and slice. On the netlists
+of the `make synth` run above (670,639 ASAP7 cells in gates) it passed after
+418 cycles, with every control output known after reset, in 5 min 19 s wall
+(compile 2 min 36 s at 8.3 GB, run 2 min 43 s at 3.0 GB). Running the bench
+on a netlist first showed
 that it drove tile 15 - t where it meant tile t, because a netlist flattens
 each unpacked port array with element 0 in the highest bits, and the bench
 now follows that order.

@@ -295,10 +295,10 @@ Later changes
        slice's combinational merge to the NI) is never timed whole.
      - medium
      - ``make sta`` links the netlists of a ``make synth`` run and times the
-       paths that cross unit ports whole. For a tile node and a slice node
-       the worst such path has +583.9 ps between registers, and every path
+       paths that cross unit ports whole. In cmg_small the worst such path has +583.9 ps between registers, and every path
        out of cmg_barrier at least +868.6 ps, so no RTL change was needed.
-     - STA_NODES="4 5" make sta SYNTH_TOP=cmg_small
+     - make sta SYNTH_TOP=cmg_small, and STA_NODES="4 5" for a tile node
+       and a slice node
    * - 12
      - The dispatch queues and event register of cmg_slice sit outside every
        home unit and were neither synthesized alone nor laid out, so some

@@ -1382,9 +1382,8 @@ The output gate of the reset synchronizer drives every flop on rst_ni
 which gives it several nanoseconds of delay. Its timing arcs are disabled,
 since the unit jobs see the same reset as an ideal port.
 
-cmg_small whole needs about 7.4 GB before the crossing paths are traced,
-which is close to the script's limit of 8 GB (``STA_MEMORY_KB``) and more
-than a shared machine could spare. ``STA_NODES`` keeps the tile agents,
+cmg_small whole takes 12 min 31 s and 7.6 GB, close to the script's limit
+of 8 GB (``STA_MEMORY_KB``), and gives the same figures as the nodes below. ``STA_NODES`` keeps the tile agents,
 routers and slices of the nodes listed and leaves the units of the others as
 empty modules with the same ports. The glue, cmg_csr and cmg_recovery_log
 stay whole. ``STA_NODES="4 5" make sta SYNTH_TOP=cmg_small`` times node 4 (a

@@ -253,20 +253,19 @@ counted in a synthesis of cmg_small with every unit of `make pnr` as a black
 box.
 
 `make sta` links the netlists of a `make synth` run and times the paths that
-cross a unit's ports whole, which no job of `make synth` does. cmg_small whole
-reached 7.4 GB in OpenSTA before the crossing paths were traced, close to the
-script's 8 GB limit, and its runs beside the layouts were stopped for memory,
-so it was timed around one tile node and one slice node next to it (`STA_NODES="4 5" make sta SYNTH_TOP=cmg_small`), with the other
-units as empty modules. The reset synchronizer's output gate drives every
-reset pin of the build with no buffers before layout, so its arcs are cut, as
-the unit jobs treat that reset as an ideal port. On the netlists of the
-`make synth` run below, no path fails. Every path out of cmg_barrier,
-including the tag of a barrier answer through the slice's merge, has at
-least +868.6 ps. The run took 2 min 31 s and 2,343 MB.
+cross a unit's ports whole, which no job of `make synth` does. `make sta
+SYNTH_TOP=cmg_small` timed the whole small build on the netlists of the
+`make synth` run above, in 12 min 31 s and 7,620 MB, and no path fails. The
+reset synchronizer's output gate drives all 76,533 reset pins with no buffers
+before layout, so its arcs are cut, as the unit jobs treat that reset as an
+ideal port. Every path out of cmg_barrier, including the tag of a barrier
+answer through the slice's merge, has at least +868.6 ps. Timed around one
+tile node and one slice node only (`STA_NODES="4 5"`, 2 min 31 s and 2,343
+MB), the figures are the same.
 
 | pass | worst crossing slack | path |
 |---|---|---|
-| with the SDC's port delays at the top's ports | +299.2 ps | `wait_ack_i[11]` through cmg_tile_agent to its AXI response port, also the worst path of the nodes timed |
+| with the SDC's port delays at the top's ports | +299.2 ps | `wait_ack_i` through a cmg_tile_agent to its AXI response port, also the worst path of the build |
 | between registers | +583.9 ps | from the read pointer of the queue-lock home's answer queue through the slice merge, the NI's class arbiter and the merge's ready into the barrier's episode queue |
 
 The gate-level run `make gate GATE_MODE=node` runs `dv/gate/tb_gate.sv`
@@ -320,12 +319,10 @@ Weaknesses found by reading or by the benches, not yet covered:
   WAIT read, with 12 cycles of slack, and after a PURGE from the reset
   tile's port reopening, which is later than the injection the
   specification counts from.
-- `make sta` times the paths that cross units for one tile node and one
-  slice node only (next paragraph), before placement and with an ideal
-  clock, so the other nodes' tile agents and routers and the second slice
-  are timed only in their own jobs. Its worst crossing path, +583.9 ps
-  between registers, is a valid-to-ready path through four modules that
-  could lose margin in a layout.
+- `make sta` times the paths that cross units before placement and with an
+  ideal clock. Its worst crossing path, +583.9 ps between registers, is a
+  valid-to-ready path through four modules that could lose margin in a
+  layout.
 - Synthesis merges the four identical per-row copies of the configuration
   register in cmg_top into one, which undoes the per-row registering.
 - The gate-level run is zero-delay without SDF and short. The range home and

@@ -22,12 +22,14 @@ goes from tile to tile in one message and never passes the home.
   APB4 --> cmg_csr (registers, counters) <-- cmg_recovery_log (error log)
 ```
 
-The design is described in `doc/`: the interface specification
-(`interface.rst`) gives everything seen at the ports and registers, the
-microarchitecture manual (`microarchitecture.rst`) the units, messages and
-budgets, `design_review.rst` the faults found in the plan and what covers
-them, and `verification.rst` the test plan. `include/cmg_sync.h` is the C
-register header for the APB registers and the command page.
+The Camiguin-SYNC interface specification (`doc/interface.rst`) defines
+what is seen at the ports and registers. The Camiguin-SYNC microarchitecture
+manual (`doc/microarchitecture.rst`) describes the units, messages and
+budgets, the Camiguin-SYNC design review (`doc/design_review.rst`) keeps the
+faults found in the plan and the tests that cover them, and the
+Camiguin-SYNC verification plan (`doc/verification.rst`) describes the
+testbenches, proofs and models. The C register header `include/cmg_sync.h`
+covers the APB registers and the command page.
 
 ## Builds
 
@@ -121,21 +123,22 @@ total CPU time.
 ## Measured results
 
 Each figure names the test or target that printed it, run by `make test`
-unless a row says otherwise. Targets are the customer's.
+unless a row says otherwise. Targets are the customer's, and the other
+limits are the interface specification's.
 
-| quantity | target | measured | measured by |
+| quantity | target or limit | measured | measured by |
 |---|---|---|---|
-| uncontended acquire, LOCK_ACQ W beat to RVALID of the WAIT read | at most 4h + 12 cycles | exactly 4h + 12 at h = 0 to 4 (12 to 28 cycles); the small build has no tile 5 or 6 hops from a home | top_acquire_latency |
-| handoff, LOCK_REL W beat to wake of the gated waiter | at most 2h + 10 cycles, never through the home | 2h + 6 at h = 1 to 6; the home's ACQ counters do not move during a handoff | top_handoff_latency |
+| uncontended acquire, LOCK_ACQ W beat to RVALID of the WAIT read | at most 4h + 12 cycles | exactly 4h + 12 at h = 0 to 4 (12 to 28 cycles). No tile of the small build is 5 or 6 hops from a home | top_acquire_latency |
+| handoff, LOCK_REL W beat to wake of the gated waiter | at most 2h + 10 cycles, never through the home | 2h + 6 at h = 1 to 6, and the home's ACQ counters do not move during a handoff | top_handoff_latency |
 | all 16 tiles on one lock, 20-cycle hold | every waiter within 15 handoffs, worst wait printed | worst 15 handoffs, worst wait 599 cycles | top_fairness_small |
 | all 64 tiles on one lock, 20-cycle hold | every waiter within 63 handoffs, worst wait printed | worst 63 handoffs, worst wait 2,671 cycles | top_fairness_large |
 | AMO throughput, 8 tiles driving one slice | 1 per cycle per slice on distinct words, 1 per 2 cycles on one word | 1.000 per cycle on distinct words and 0.500 per cycle on one word, counted at the slice | top_amo_throughput |
 | AMO unit alone, answer port ready | 1 per cycle on distinct words | 400 in 400 cycles on distinct words, 400 in 798 on one word, at both presets | amo_throughput, amo_reduced_throughput |
 | C-Lock Section 3.5 scenario, T0 to T9 | gate order 3, 0, 2 and grant order 0, 2, 3, as the interface specification's table | gated in order 3, 0, 2 and granted in order 0, 2, 3 | top_range_c_lock |
 | range release or purge to grant at the range home, k items granted, n visited first | the interface specification's bound, 11 + n + k after RANGE_END and 8 + n + k after PURGE | 11 + k for k = 1 to 8 after RANGE_END, 8 + n + k after PURGE | range_wake_latency, range_purge_wake, range_purge_wake_2 |
-| barrier release | one release per cycle to every arrived tile, 3 cycles for m = 1 | 16 releases in 16 cycles, 64 in 64; m = 1 answered in 3 cycles | barrier_all, barrier_all_large, barrier_single |
+| barrier release | one release per cycle to every arrived tile, 3 cycles for m = 1 | 16 releases in 16 cycles and 64 in 64, and m = 1 answered in 3 cycles | barrier_all, barrier_all_large, barrier_single |
 | waiter answers | one per cycle | 64 wake-all answers in 64 cycles | waiter_rate |
-| wait-on-address at its limit | every answer in a serial order of the word | 256 waits pending on 4 words of one slice and 64 answered FULL; 581 operations checked in 586 search states | top_wait_full_words |
+| wait-on-address at its limit | every answer in a serial order of the word | 256 waits pending on 4 words of one slice and 64 answered FULL, with 581 operations checked in 586 search states | top_wait_full_words |
 | NACK and retry at the top level | every NACK predicted by the model's sets | 2,154 NACKs retried among 3,101 grants, none outside a set the model could hold full | top_random_locks_reduced (16 sets of 2 ways) |
 | lease expiry after the first HOLDING cycle, limit L | between L and L + L/16 + 24 cycles | 416 cycles at L = 400 (queue lock), 311 and 319 at L = 300 (range groups) | top_lease_qlock, top_lease_range |
 | network zero-load latency, injection to ejection | 2(h + 1) cycles | exactly 2(h + 1) for every pair, h = 0 to 6 on 4x4 and 0 to 14 on 8x8 | noc_small_latency, noc_large_latency |
@@ -143,27 +146,27 @@ unless a row says otherwise. Targets are the customer's.
 | worst arbitration wait, grants of one output | local 14, north and south 13, east and west 11 | local 14, north 4, east 3, south 4, west 5 (4x4, saturated) | noc_small_arbitration_1 |
 | queue-lock home, request to answer | 4 cycles | GRANT, FWD, REL_DONE and NACK in 4 cycles | qlock_latency |
 | same-set operations back to back | 1 per cycle | 800 operations in 800 cycles | qlock_same_set |
-| Murphi message model (3 tiles, 2 locks) | no violation | 558,231 states, no violation; the reference design's release rule fails in 7 steps | make model |
+| Murphi message model (3 tiles, 2 locks) | no violation | 558,231 states, no violation. The reference design's release rule fails in 7 steps | make model |
 | Murphi home pipeline model | no violation | 648,470 states, no violation | make model |
-| formal proofs | every property of the plan proved, bounded ones with their depth | 15 runs pass: 10 proofs by k-induction (router credit loop, buffer order, arbiter, switch, queue-lock table, barrier releases, AMO serial order, the waiter's answers and wake order with a 4-entry table), the range home's three properties bounded at 16, 14 and 15 cycles, and 3 cover runs; 25 minutes in all in the CI rehearsal below, the longest proof 429 s | make formal |
-| RTL line and branch coverage | 90% and 90% | 99.2% of lines (2,880 of 2,903 line points) and 98.7% of branches (1,053 of 1,067) over the whole suite, no exclusion; all 249 cover points hit | make coverage |
+| formal proofs | ordering, exclusive ownership, nothing lost or duplicated, a bounded proof with its depth | 15 runs pass, 9 proofs by k-induction (router credit loop, buffer order, arbiter, switch, queue-lock table, barrier releases, AMO serial order, the waiter's answers and wake order with a 4-entry table), the range home's three properties bounded at 16, 14 and 15 cycles, and 3 cover runs. They took 25 minutes in all in the CI run below, the longest 429 s | make formal |
+| RTL line and branch coverage | 90% and 90% | 99.2% of lines (2,880 of 2,903 line points) and 98.7% of branches (1,053 of 1,067) over the whole suite with no exclusion, and all 249 cover points hit | make coverage |
 | planted faults | 30 drawn across the units, survivors proved or at most two waived | 26 of 30 killed, 3 proved equivalent (M18 and M12 by eqy, M07 by a SymbiYosys miter from reset), 1 waived (M29) | make mutants, dv/csr/m18_eqy.sh, dv/formal/mutants/m07_equiv.sh, dv/formal/mutants/m12_eqy.sh |
-| CI run, `.ci/run` on a clean clone with an empty HOME | under 45 minutes, aim 30 | 2,112 s (35 minutes) wall and 9,583 s (160 minutes) of CPU on an 8-core machine that a layout shared, every check passing (285 tests, 15 formal runs, coverage, 26 mutants killed and 3 proved, M29 waived). CPU by step: builds 3,625 s (top_large alone 1,323 s), tests 2,719 s, mutants 1,783 s, elab 605 s, formal 443 s, lint 406 s | .ci/run |
+| CI run, `.ci/run` on a clean clone with an empty HOME | aim at half an hour | 2,112 s (35 minutes) wall and 9,583 s (160 minutes) of CPU on an 8-core machine that a layout shared, every check passing (285 tests, 15 formal runs, coverage, 26 mutants killed and 3 proved, M29 waived). CPU by step: builds 3,625 s (top_large alone 1,323 s), tests 2,719 s, mutants 1,783 s, elab 605 s, formal 443 s, lint 406 s | .ci/run |
 
 Synthesis at the slow corner, 2,350 ps clock, from `syn/run_synth.sh <unit>`
 (ASAP7, Yosys without ABC optimization, small modules flattened into their
 parents, ideal clock, before placement), each unit with its small-build
 parameters unless the preset is named. Every figure except cmg_noc_router's
 was measured before the SDC's clock period was given the name that the
-flow's mapping reads, so ABC mapped those netlists without a clock target;
-the slacks are OpenSTA's on those netlists.
+flow's mapping reads, so ABC mapped those netlists without a clock target.
+The slacks are OpenSTA's on those netlists.
 
 | unit | preset | cells | worst setup slack | note |
 |---|---|---|---|---|
 | cmg_range_home | small | 257,715 | +366.9 ps | reg2reg +662.0 ps |
-| cmg_range_home | reduced | 37,840 | +438.4 ps | 2 domain banks, split by stage; 33,935 cells and +339.4 ps before the split, which keeps the stage modules apart in synthesis |
+| cmg_range_home | reduced | 37,840 | +438.4 ps | 2 domain banks, split by stage. The split keeps the stage modules apart in synthesis, and before it the unit was 33,935 cells at +339.4 ps |
 | cmg_tile_agent | small | 50,067 (54,394 after floorplan) | +241.1 ps | in2out from tile_clear_i, reg2reg +645 ps |
-| cmg_agent_core | small | 46,531 | not timed | synthesis only, the floorplan step was stopped; cmg_agent_window alone is 27,103 |
+| cmg_agent_core | small | 46,531 | not timed | synthesis only, the floorplan step was stopped. cmg_agent_window alone is 27,103 |
 | cmg_noc_router | small | 41,318 | +1,018 ps | earlier run, RTL unchanged since |
 | cmg_waiter | small | 122,402 | not timed | synthesis only, the floorplan step was stopped |
 | cmg_waiter | reduced | 26,435 | +900.1 ps | |
@@ -175,7 +178,7 @@ the slacks are OpenSTA's on those netlists.
 | cmg_qlock_home | reduced | 15,806 | +912.0 ps | table in flops |
 | cmg_csr | small | 10,012 | +218 ps | reg2reg +1,477 ps |
 | cmg_recovery_log | small | 9,699 | +988 ps | |
-| cmg_agent_next | small | 9,119 | +109.1 ps | in2out from rel_index_i; +0.03 ps before the home and successor nodes were found per register |
+| cmg_agent_next | small | 9,119 | +109.1 ps | in2out from rel_index_i, +0.03 ps before the home and successor nodes were found per register |
 | cmg_slice_dispatch | small | 10,465 | +243.8 ps | in2out from the request type to req_ready_o, reg2reg +1,827.4 ps |
 | cmg_slice_events | small | 420 | +1,320.9 ps | |
 
@@ -302,8 +305,9 @@ failing CI.
 | gate-level test of the whole netlist | not run, one tile node and one slice node instead | Icarus stopped at its 8 GB limit after 1 min 41 s compiling the 2.47 million-cell netlist of cmg_small, and about 27 GB would be needed. The gate-level run through one tile node and one slice node is described below the layout table |
 | make synth of cmg_large | older RTL | cmg_large was last synthesized before the range home's answer queue became its own module, the PSLVERR change of cmg_csr, the slice and range home splits and the NEXT registers' node change, and was not rerun on this release for the session's time; cmg_small was |
 | range home proofs | bounded | range_overlap, range_group and range_order are bounded at 16, 14 and 15 cycles, which reach a two-item grant and a refused overlap but neither a wake pass nor the capacity block. The range bench checks these with the same properties as concurrent SVA and with its own model, and the top-level tests with the reference model |
-| waiter proofs | smaller table | waiter_answer and waiter_wake_order close by k-induction on a 4-entry table; at 8 and 32 entries they did not finish in seven minutes. The concurrent SVA of the same properties runs at full size in the waiter bench. Every recorded WAIT answered at least once (a liveness property) is not proved |
-| M29 | waived mutant | the extra loop pass reads an out-of-range bank entry, which Verilator returns as the in-range one, so no simulation can kill it, and eqy cannot prove it through the X; reason in `dv/mutants/waivers.tsv` |
+| waiter proofs | smaller table | waiter_answer and waiter_wake_order close by k-induction on a 4-entry table. At 8 and 32 entries they did not finish in seven minutes. The concurrent SVA of the same properties runs at full size in the waiter bench. Every recorded WAIT answered at least once (a liveness property) is not proved |
+| M29 | waived mutant | the extra loop pass reads an out-of-range bank entry, which Verilator returns as the in-range one, so no simulation can kill it, and eqy cannot prove it through the X. The reason is in `dv/mutants/waivers.tsv` |
+| mutant split | rule not met | 14 of the 30 rows are in control logic and 16 in data paths, one short of half, because the shares of the later draws were set from a miscount of the earlier ones. Draws only add rows, so the split stays |
 | CI CPU time | missed target at the first attempt | 9,583 s (160 minutes) of CPU in the last rehearsal, against the 150 minutes that leave a machine with 2 cores a margin inside the 120-minute limit, down from 184 minutes. On 2 cores the run would need at least 80 minutes, and the estimate with its longest runs is 90 to 100. The wall time, 35 minutes on 8 cores, meets the 45-minute target but not the 30-minute aim. The top_large build (1,323 s of CPU for 405 MB of C++) and the mutant copies' builds are the largest parts left |
 | top-level test builds | CI time | Verilator 5.052 writes every scheduled function once per instance, so the C++ of top_small is 136 MB, of which the tile agents take 34 MB and the slices 27 MB. Its hierarchical mode stops with an internal error on the type parameters. The top-level builds now compile in 4 jobs, which cut the peak memory of top_small from 3.06 to 1.82 GB |
 | model_read_racing_launch | model weakness | a STATUS or WAIT read presented beside a launch on the same window, before its B, can show the window before or after the launch. The reference model ignores a value that fits only the earlier state, but takes a value that fits both the earlier state and an outcome of the launch as the launch's outcome, which can over-constrain the serial order check of the word. Found by reading the model, and no run has shown it |

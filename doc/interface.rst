@@ -9,10 +9,8 @@ the work. The subsystem provides FIFO queue locks, address-range locks, far
 atomic operations on a dedicated sync memory, wait-on-address and barriers.
 A core that blocks on an operation can have its clock stopped by the tile's
 clock controller, and the subsystem wakes it when the operation completes.
-An APB4 port holds the configuration, the error log and the counters.
-
-This document gives everything that is visible at the ports and registers.
-The internal structure is described in the Camiguin-SYNC microarchitecture
+An APB4 port holds the configuration, the error log and the counters. The
+internal structure is described in the Camiguin-SYNC microarchitecture
 manual.
 
 Builds and placement
@@ -545,10 +543,11 @@ network's 2(h + 1) cycles each way, to the count at the home slice. The
 recovery steps that run before a reset tile injects its PURGE are not
 counted. When a PURGE starts passes in several domains, they run lowest
 domain first, and a pass ahead of the waiter's own adds 4 cycles, or 5 plus
-the items it visits when it visits any. The range home's share is measured
-by the unit test range_wake_latency (``make test``), which fails past it. The
-other terms are derived from the budgets of the other units and have not been
-measured together.
+the items it visits when it visits any. The count at the range home is
+measured by range_wake_latency, range_purge_wake and range_purge_wake_2
+(``make test``), which fail past it. The other terms come from the budgets
+of the other units. The top-level tests check the figure at the ports only
+loosely, as the README notes under known issues.
 
 The four-core scenario of "C-Lock: Energy- and Performance-Efficient Data
 Synchronization for Multicore Embedded System" (Section 3.5 and its scenario
@@ -644,6 +643,10 @@ Everything else that can meet on one object has the outcome below.
      - Order free. If the AMO is first, the WAIT compares with its new value. If the WAIT is first, it is recorded and the AMO wakes it by its wake mode.
    * - Wake-one with several waiters
      - The oldest waiter whose bytes overlap the written bytes is woken.
+   * - A returned wake-one and WAITs on the same bytes
+     - The returned wake goes to the oldest waiter on those bytes when the WAKE_RETURN reaches the home, which can be a WAIT recorded after the waking AMO.
+   * - RANGE_ADDs of several tiles to a domain with few free entries
+     - Order free. Items take entries in the order the home receives them, and a group that lost an item ends FULL at its RANGE_BEGIN.
    * - RANGE_BEGINs that overlap
      - Order free. The first decided is granted, the other waits, and at most one holds overlapping bytes.
    * - RANGE_BEGIN and a RANGE_END on overlapping bytes
@@ -652,6 +655,16 @@ Everything else that can meet on one object has the outcome below.
      - Granted oldest first among compatible groups, subject to the capacity rules above.
    * - Arrivals at one barrier
      - Order free. The last arrival releases all.
+   * - Arrivals at one barrier with different member counts
+     - Order free. The first arrival of the episode fixes m, and an arrival whose m differs from it ends with MISUSE.
+   * - Tile reset of a member and the last arrival of an episode
+     - Order free. If the PURGE is first, the episode needs one more arrival. Otherwise the episode is released and the reset tile's release is dropped.
+   * - A STATUS or WAIT read and a launch on one window, the read issued before the launch's B
+     - Order free. The read shows the window before or after the launch.
+   * - ECC_CTRL arm and an operation in flight on ECC_ADDR
+     - Order free. The injection goes to the first write of the word that the home executes after the arm reaches it.
+   * - ERRLOG_POP and a record arriving at a full log
+     - If both occur in one cycle, the pop takes effect first and the record is kept.
    * - Completion and interrupt on a held WAIT read
      - The completion wins if both occur in one cycle.
    * - Doorbell and IRQ_STATUS clear
@@ -955,9 +968,8 @@ that owns the object:
 Targets
 =======
 
-The targets are the customer's. h is the hop count defined above. No figure
-has been measured yet. The tests that will measure each are named in the
-Camiguin-SYNC verification plan.
+The targets are the customer's, and h is the hop count defined above. The
+README gives the measured figures and the tests that measure them.
 
 .. list-table::
    :header-rows: 1

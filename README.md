@@ -169,18 +169,18 @@ The slacks are OpenSTA's on those netlists.
 | cmg_agent_core | small | 46,531 | not timed | synthesis only, the floorplan step was stopped. cmg_agent_window alone is 27,103 |
 | cmg_noc_router | small | 41,318 | +1,018 ps | earlier run, RTL unchanged since |
 | cmg_waiter | small | 122,402 | not timed | synthesis only, the floorplan step was stopped |
-| cmg_waiter | reduced | 26,435 | +900.1 ps | |
-| cmg_amo_unit | small | 14,965 and 18 macros | +424.6 ps | hold -5.2 ps on a port-to-port path, left to hold repair |
-| cmg_amo_unit | reduced | 25,067 and 2 macros | +401.4 ps | check rows in flops |
-| cmg_barrier | small | 20,416 and 2 macros | +648.4 ps | 68,094 cells before the tag RAM |
-| cmg_barrier | large | 44,752 and 8 macros | +537.4 ps | |
-| cmg_qlock_home | small | 8,231 and 8 macros | +967.9 ps | |
-| cmg_qlock_home | reduced | 15,806 | +912.0 ps | table in flops |
+| cmg_waiter | reduced | 26,435 | +900.1 ps | from wait_op_valid_i to the room flag, reg2reg +1,424.4 ps |
+| cmg_amo_unit | small | 14,965 and 18 macros | +424.6 ps | in2out from wait_room_i to req_ready_o, and hold -5.2 ps on the same path, left to hold repair |
+| cmg_amo_unit | reduced | 25,067 and 2 macros | +401.4 ps | check rows in flops, reg2reg +1,217.5 ps |
+| cmg_barrier | small | 20,416 and 2 macros | +648.4 ps | from the decide stage through the tag-row hold to req_ready_o, 68,094 cells before the tag RAM |
+| cmg_barrier | large | 44,752 and 8 macros | +537.4 ps | the same path |
+| cmg_qlock_home | small | 8,231 and 8 macros | +967.9 ps | from the forward queue to fwd_o, reg2reg +1,247.8 ps |
+| cmg_qlock_home | reduced | 15,806 | +912.0 ps | table in flops, from req_i through the set hash into the table read register, reg2reg +1,358.6 ps |
 | cmg_csr | small | 10,012 | +218 ps | reg2reg +1,477 ps |
 | cmg_recovery_log | small | 9,699 | +988 ps | |
 | cmg_agent_next | small | 9,119 | +109.1 ps | in2out from rel_index_i, +0.03 ps before the home and successor nodes were found per register |
 | cmg_slice_dispatch | small | 10,465 | +243.8 ps | in2out from the request type to req_ready_o, reg2reg +1,827.4 ps |
-| cmg_slice_events | small | 420 | +1,320.9 ps | |
+| cmg_slice_events | small | 420 | +1,320.9 ps | from the event register to event_o |
 
 `make synth SYNTH_TOP=cmg_tile_agent` keeps every submodule as its own
 module and times the whole netlist: 50,433 cells and +294.7 ps, worst path

@@ -49,8 +49,8 @@ Tile node
 ``cmg_tile_agent`` joins ``cmg_axi_sub``, ``cmg_gate_ctl`` and
 ``cmg_agent_core``. The front end converts AXI bursts into single-beat
 register accesses on an internal register bus and keeps at most one read
-outstanding toward the core. The core (split into window, NEXT register,
-message and queue submodules) decodes each access, checks launches, builds
+outstanding toward the core. The core (split into ``cmg_agent_window``,
+``cmg_agent_next``, ``cmg_agent_msg`` and ``cmg_recovery``) decodes each access, checks launches, builds
 request flits and takes forwards and responses from the NI. The NI must never
 stall a forward or response at the tile, so every message the tile can
 receive has a window or NEXT register waiting for it, and any message it
@@ -111,12 +111,6 @@ result, which reaches the register block one cycle after the unit event.
 Error records from the slices reach ``cmg_recovery_log`` through a
 registered round-robin funnel, which drops a record when the log is full and
 counts the drop.
-
-``syn/run_synth.sh cmg_slice_dispatch`` gives 10,465 cells with a worst setup
-slack of +243.8 ps, on the combinational path from the message type of
-``req_i`` to ``req_ready_o``, and +1,827.4 ps between registers.
-``syn/run_synth.sh cmg_slice_events`` gives 420 cells with a worst setup
-slack of +1,320.9 ps, from the event register to ``event_o``.
 
 Network
 =======
@@ -233,7 +227,9 @@ Router and NI
 The router has five ports (0 local, 1 north toward y - 1, 2 east toward
 x + 1, 3 south toward y + 1, 4 west toward x - 1). Each input port computes
 the output port of an arriving flit ahead of the buffer write, correcting x
-first and then y, and keeps one FIFO per class. A buffer head requests its
+first and then y, and keeps one FIFO (``cmg_fifo``) per class. Each input
+is a ``cmg_noc_input`` and each output a ``cmg_noc_output``, and both use the
+arbiter ``cmg_noc_rr_arb``. A buffer head requests its
 output only while that output holds a credit for its class. A round-robin
 arbiter per input picks one class among the heads that request, and a
 round-robin arbiter per output picks one input, so the allocator is
@@ -290,8 +286,9 @@ that holds a credit therefore waits at most 14 grants of its output at the
 local output, 13 at the north and south outputs and 11 at the east and west
 outputs. The bound counts a period in which the flit stays at the head with a
 credit. If a flit of the same class from another input takes the last
-credit, a new period starts. The noc_small_arbitration and
-noc_large_arbitration tests measure the worst wait against these bounds.
+credit, a new period starts. The tests noc_small_arbitration_1,
+noc_small_arbitration_2 and noc_large_arbitration_1 measure the worst wait
+against these bounds.
 
 Latency budgets
 ===============
@@ -330,9 +327,9 @@ tile agent, GRANT ejection in cycle g to wake_o rising             g + 2
 total                                                              2h + 6
 =================================================================  ===============
 
-The handoff budget leaves 4 cycles to the target. Neither figure has been
-measured yet. The top-level tests top_acquire_latency and
-top_handoff_latency measure them.
+The handoff budget leaves 4 cycles to the target. The top-level tests
+top_acquire_latency and top_handoff_latency measure both figures at the
+ports.
 
 Queue-lock protocol
 ===================
@@ -461,14 +458,6 @@ After rst_ni a sweep clears the table, writing one row in every bank per
 cycle, which takes the smaller of the set count and 128 cycles (128 in the
 shipped builds, 16 at the reduced preset). The slice holds queue-lock requests in its input queue
 until the sweep ends, which INIT_STATUS bit 0 reports.
-
-``syn/run_synth.sh cmg_qlock_home`` gives 8,231 cells and 8 macros at the
-small-build parameters, with a worst setup slack of +967.9 ps (from the
-forward queue to ``fwd_o``) and +1,247.8 ps between registers. At the reduced
-preset (``SYNTH_PRESET=CmgCfgReduced``) the table is in flops, which gives
-15,806 cells, no macros and a worst setup slack of +912.0 ps (from ``req_i``
-through the set hash into the table read register) and +1,358.6 ps between
-registers. The worst hold slack is +3.5 ps and +3.2 ps, on output ports.
 
 Home units
 ==========
@@ -858,8 +847,9 @@ s3     encode   compute the check bits and apply the injection masks
 s4     write    write data and check byte
 =====  =======  ==============================================================
 
-WAIT is executed as a LOAD that writes nothing unless a correction is
-pending, and its compare decides between MISMATCH and a record in the
+The execute stage computes the new word, the old value and the changed and
+equal flags in ``cmg_amo_alu``. WAIT is executed as a LOAD that writes
+nothing unless a correction is pending, and its compare decides between MISMATCH and a record in the
 waiter. WAKE_RETURN and PURGE do not touch the memory. They keep their place
 in the pipeline, so the waiter sees every operation in the order in which the
 memory saw it.
@@ -944,8 +934,9 @@ fence       2 x 9  tail of each other list of the word at record time, and valid
 stamp       32     cycle of the record, kept in ``cmg_ram_1r1w``
 ==========  =====  =============================================================
 
-A free entry is chosen one cycle ahead by a priority tree over the entries
-that are neither listed nor pending. A WAIT that finds no free entry answers
+A free entry is chosen one cycle ahead by a priority tree
+(``cmg_waiter_first``) over the entries that are neither listed nor
+pending. A WAIT that finds no free entry answers
 FULL through a queue of 16 entries.
 
 Lists
@@ -987,8 +978,8 @@ cycle.
 Answers
 -------
 
-A woken entry becomes pending. A round-robin pick over the pending entries,
-taking turns with the FULL queue, chooses one answer per cycle into an
+A woken entry becomes pending. In ``cmg_waiter_answer`` a round-robin pick
+over the pending entries, taking turns with the FULL queue, chooses one answer per cycle into an
 output queue of 4 entries, and the entry is free again once it is picked.
 The answer is a WAIT_RSP with status OK. A wake-one answer has ``wake_one``
 set and carries a ``cmg_wake_info_t`` with the sync address and size of the
@@ -1005,8 +996,8 @@ PURGE
 
 A PURGE stays in the match stage until it is done. Once the select stage is
 empty it takes the set of listed entries of its tile and unlinks one per
-cycle. The predecessor of an entry is found by a one-hot match on the next
-pointers, and head, tail and fences are repaired as described above. Answers
+cycle, lowest entry first (a second ``cmg_waiter_first``). The predecessor
+of an entry is found by a one-hot match on the next pointers, and head, tail and fences are repaired as described above. Answers
 already pending are not dropped, including those to the purged tile. A
 wake-one among them comes back from the tile as WAKE_RETURN, and dropping
 it here would lose the wake. The PURGE leaves the output queue as a marker
@@ -1020,56 +1011,26 @@ sync address and size of the returned wake. It wakes the next overlapping
 waiter exactly as an AMO would. When no waiter is left, the waiter logs an
 ErrWakeDropped record with the returning tile and the sync address.
 
-AMO unit and waiter figures
-===========================
+AMO unit and waiter rates
+=========================
 
-The unit benches in dv/amo and dv/waiter give these rates with the answer
-port always ready:
+With the answer port always ready, the unit benches reach these rates:
 
-==============================================  ===============================
-case                                            result
-==============================================  ===============================
-AMOs on distinct words                          400 accepted in 400 cycles
-AMOs on one word                                400 accepted in 798 cycles
-wake-all of 64 waiters                          64 answers in 64 cycles
-wake-one on 32 distinct words, back to back     32 answers in 32 cycles
-wake-one on one word, 16 back to back           16 answers in 31 cycles
-==============================================  ===============================
+==============================================  ===========================  ===============
+case                                            result                       test
+==============================================  ===========================  ===============
+AMOs on distinct words                          400 accepted in 400 cycles   amo_throughput
+AMOs on one word                                400 accepted in 798 cycles   amo_throughput
+wake-all of 64 waiters                          64 answers in 64 cycles      waiter_rate
+wake-one on 32 distinct words, back to back     32 answers in 32 cycles      waiter_rate
+wake-one on one word, 16 back to back           16 answers in 31 cycles      waiter_rate
+==============================================  ===========================  ===============
 
-Both units were synthesized with the flow of syn/run_synth.sh at a 2,350 ps clock and
-timed after the first floorplan step:
-
-============  =======  ======  ==================  ==================
-unit          cells    macros  worst setup slack   worst hold slack
-============  =======  ======  ==================  ==================
-cmg_amo_unit  14,965   18      +424.6 ps           -5.2 ps
-cmg_waiter    125,187  2       +950.0 ps           +3.5 ps
-============  =======  ======  ==================  ==================
-
-A rerun of the AMO unit at the small-build parameters after its sizes became
-parameters gave the same cells, macros and slacks. At the reduced preset
-(``SYNTH_PRESET=CmgCfgReduced syn/run_synth.sh <unit>``) the figures are:
-
-============  =======  ======  ==================  ==================
-unit          cells    macros  worst setup slack   worst hold slack
-============  =======  ======  ==================  ==================
-cmg_amo_unit  25,067   2       +401.4 ps           +3.5 ps
-cmg_waiter    26,435   0       +900.1 ps           +3.5 ps
-============  =======  ======  ==================  ==================
-
-The AMO unit has more cells at the reduced preset because its 32 check rows
-are in flops. Its worst setup path is again ``wait_room_i`` to
-``req_ready_o``, and between registers it has +1,217.5 ps. The worst setup
-path of the waiter runs from ``wait_op_valid_i`` to the room flag, and
-between registers it has +1,424.4 ps.
-
-The setup figure of the AMO unit is the path from ``wait_room_i`` to
-``req_ready_o``, and the longest register path of the waiter is the purge
-unlink (1,270 ps, 27 levels). The hold failure is the same port-to-port
-path, a single gate timed against the port budgets only. Inside the slice it
-starts at the waiter room flop and is left to hold repair in layout. The
-waiter figure was taken before answers owed to a purged tile were kept,
-a change that only removes gates from the pending clear.
+The worst setup path of the AMO unit alone runs from ``wait_room_i`` to
+``req_ready_o``. The same path, a single gate between two ports, fails hold
+when timed against the port budgets only. Inside the slice it starts at the
+waiter's room flop, and it is left to hold repair in layout. The synthesis
+figures of both units are in the README.
 
 Barrier unit
 ============
@@ -1108,19 +1069,6 @@ reduced       32          128        flops (4,096 bits)
 The unit has the common unit ports and no others. It takes BARRIER and
 PURGE, answers with BARRIER_RSP and raises only the ``barrier`` field of
 ``event_o``.
-
-Measured by ``syn/run_synth.sh cmg_barrier``, the large preset being taken
-with ``VERILOG_TOP_PARAMS="Cfg cmg_pkg::CmgCfgLarge"`` in the environment:
-
-======  =======  ======  ==================
-build   cells    macros  worst setup slack
-======  =======  ======  ==================
-small   20,416   2       +648.4 ps
-large   44,752   8       +537.4 ps
-======  =======  ======  ==================
-
-The worst path of both is from the decide stage register through the
-tag-row hold to ``req_ready_o``.
 
 Arrivals
 --------
@@ -1330,34 +1278,9 @@ on a missing report section or a line it cannot parse.
 ``syn/run_synth.sh <unit>`` runs the same config on one unit, with small
 modules flattened into their parents, up to the floorplan.
 
-``make synth SYNTH_TOP=cmg_small`` gives these figures (two jobs at a time,
-45 minutes on a shared 8-core machine, most of it in cmg_waiter and
-cmg_range_home):
-
-================  =========  ==========  ==================
-job               instances  cells each  worst setup slack
-================  =========  ==========  ==================
-cmg_range_home    2          284,855     +370.1 ps
-cmg_waiter        2          142,510     +990.1 ps
-cmg_barrier       2          59,587      +935.9 ps
-cmg_tile_agent    16         47,805      +208.6 ps
-cmg_noc_router    16         40,645      +995.2 ps
-cmg_amo_unit      2          15,593      +442.9 ps
-cmg_qlock_home    2          11,146      +954.3 ps
-cmg_csr           1          10,338      +210.2 ps
-cmg_recovery_log  1          10,451      +964.2 ps
-cmg_small glue    1          58,546      +1,252.0 ps
-================  =========  ==========  ==================
-
-The whole small build is 2,521,917 cells, with a worst setup slack of
-+208.6 ps on a 52-level path in cmg_tile_agent from the read pointer of the
-AXI W slot to the NEXT registers. The glue row counts the network
-interfaces, the slice dispatch, the response merge, the error funnel and the
-reset synchronizers.
-
-``make synth SYNTH_TOP=cmg_large`` does not finish. At the large preset
-cmg_recovery_log keeps a 6,784-bit array in flops, and the flow refuses any
-memory past 4,096 bits that is not behind ``cmg_ram_1r1w``.
+The job of the top counts the network interfaces, the slice dispatch, the
+response merge, the error funnel and the reset synchronizers. The README
+gives the figures of the last run of each build.
 
 Paths between units
 -------------------
@@ -1382,28 +1305,13 @@ The output gate of the reset synchronizer drives every flop on rst_ni
 which gives it several nanoseconds of delay. Its timing arcs are disabled,
 since the unit jobs see the same reset as an ideal port.
 
-cmg_small whole takes 12 min 31 s and 7.6 GB, close to the script's limit
-of 8 GB (``STA_MEMORY_KB``), and gives the same figures as the nodes below. ``STA_NODES`` keeps the tile agents,
-routers and slices of the nodes listed and leaves the units of the others as
-empty modules with the same ports. The glue, cmg_csr and cmg_recovery_log
-stay whole. ``STA_NODES="4 5" make sta SYNTH_TOP=cmg_small`` times node 4 (a
-tile node) and node 5 (a slice node next to it) in 2 min 31 s and 2.3 GB:
-
-================  ==================  ==================================================
-pass              worst crossing      path
-================  ==================  ==================================================
-port delays       +299.2 ps           wait_ack_i to axi_rsp_o through cmg_tile_agent
-registers only    +583.9 ps           read pointer of the cmg_qlock_home answer queue,
-                                      through the slice's response merge, the NI's
-                                      class arbiter and the merge's ready back to
-                                      the episode queue of cmg_barrier
-================  ==================  ==================================================
-
-The port-delay figure is also the worst path of the nodes timed, and no
-crossing path fails. On the netlists of an earlier run, ``STA_NODES="0 9
-10"``, a corner tile node and the other slice node with its neighbour, gave
-the same figures as nodes 4 and 5. Between registers, the worst crossing
-slack at the ports of each unit is:
+``STA_NODES`` keeps the tile agents, routers and slices of the nodes listed
+and leaves the units of the others as empty modules with the same ports, to
+stay inside the script's memory limit (``STA_MEMORY_KB``, 8 GB by default).
+The glue, cmg_csr and cmg_recovery_log stay whole. The README gives the
+worst crossing paths of cmg_small, timed whole and around nodes 4 and 5.
+Between registers, ``make sta SYNTH_TOP=cmg_small`` gives this worst crossing
+slack at the ports of each unit:
 
 ================  ============  ============
 unit              into          out of
@@ -1437,30 +1345,32 @@ slack, a DRC violation or an unrouted net. Both corners read the same
 fakeregfile liberty, which has one corner only.
 
 An ASAP7 layout of 60,000 cells needs about 18 GB of the 24 GB of a build
-machine, and the detailed route of the whole router (41,062 cells) peaked at
-14.7 GB, so a unit past 40,000 cells goes as its submodules or at the reduced
-preset (``CmgCfgReduced``). The cells are those of ``make synth
-SYNTH_TOP=cmg_small`` at full size:
+machine, and the detailed route of the whole router peaked at 14.7 GB. The
+tile agent, the waiter and the range home, each far past 40,000 cells at
+full size, therefore go as submodules or at the reduced preset
+(``CmgCfgReduced``). The router, just past 40,000 cells, goes whole, because
+a layout of its two halves leaves the paths between them untimed (case 10 of
+the Camiguin-SYNC design review).
 
-================  ===========================================  ===========
-unit              laid out as                                  cells
-================  ===========================================  ===========
-cmg_csr           whole                                        10,316
-cmg_recovery_log  whole                                        10,385
-cmg_noc_ni        whole, without and with a slice              961, 5,068
-cmg_noc_router    whole                                        40,645
-cmg_tile_agent    cmg_axi_sub, cmg_gate_ctl, cmg_recovery,     49,941
+================  ===========================================
+unit              laid out as
+================  ===========================================
+cmg_csr           whole
+cmg_recovery_log  whole
+cmg_noc_ni        whole, without and with a slice
+cmg_noc_router    whole
+cmg_tile_agent    cmg_axi_sub, cmg_gate_ctl, cmg_recovery,
                   cmg_agent_next, cmg_agent_msg and
                   cmg_agent_window
-cmg_slice         cmg_slice_dispatch, cmg_slice_events,        17,552
+cmg_slice         cmg_slice_dispatch, cmg_slice_events,
                   cmg_slice_local, cmg_slice_merge and
                   cmg_slice_errors, without the home units
-cmg_amo_unit      whole                                        15,593
-cmg_qlock_home    whole                                        11,146
-cmg_barrier       whole                                        21,013
-cmg_waiter        reduced preset                               142,510
-cmg_range_home    reduced preset                               290,000
-================  ===========================================  ===========
+cmg_amo_unit      whole
+cmg_qlock_home    whole
+cmg_barrier       whole
+cmg_waiter        reduced preset
+cmg_range_home    reduced preset
+================  ===========================================
 
 cmg_slice and cmg_tile_agent hold only instances, apart from the 23 cells of
 the tile agent's clock-gate control, which cmg_gate_ctl's layout holds. The

@@ -2,10 +2,10 @@
 Camiguin-SYNC verification plan
 ===============================
 
-Camiguin-SYNC is verified at three levels: unit testbenches for the units
+Camiguin-SYNC is checked at four levels: unit testbenches for the units
 whose behaviour is hardest to reach from the ports, a top-level testbench
-that drives the small and large builds through their ports, and Murphi
-models of the queue-lock protocol. Expected values come from one
+that drives the small and large builds through their ports, SymbiYosys
+proofs of single units, and Murphi models of the queue-lock protocol. Expected values come from one
 transaction-level reference model written from the Camiguin-SYNC interface
 specification, or from an independent implementation, and never from the
 design. Where the model and the RTL disagree, the specification decides
@@ -46,8 +46,11 @@ the model checks mutual exclusion, exactly one grant per acquire, nothing
 pending at the end and the poison mark on every grant, and it checks the
 grant order only where the specification makes it certain: waiters whose
 ACQs are launched far enough apart at zero load, and the queue that remains
-after a tile leaves it by reset. Lock-table occupancy is not modelled, so
-NACKs and evictions are not predicted at the top level. The model also
+after a tile leaves it by reset. The model keeps the locks of every
+lock-table set that may hold a way. It accepts a NACK only while the set of
+one of the tile's acquires could be full of held or waited-for locks in some
+legal order, and an evicted poisoned lock only after its set could have been
+full with another lock waiting for a way. The model also
 holds, per domain, the held and waiting range groups with their age and the
 capacity block, per slice the sync words and the waiters on each word in
 arrival order, per barrier the arrivals of the running episode, and per
@@ -240,6 +243,14 @@ Top-level tests
      - rst_ni in mid-traffic, then an access in the first cycle after it.
    * - top_random_init
      - Start from random state and check that no ACQ is NACKed on an empty table after the sweep.
+   * - top_random_locks_reduced
+     - Random acquires and releases on the reduced build's 16 sets of 2 ways, until at least 1,000 ACQs have been NACKed and retried, with every NACK and eviction checked against the model's sets.
+   * - top_murphi_fwd_to_abandoned, top_murphi_nack_to_abandoned, top_murphi_backoff_reset
+     - Tile reset of a waiting register under both policies, of one whose ACQ is NACKed and of one in backoff, each followed by eight acquires that must all complete.
+   * - top_murphi_release_before_fwd, top_murphi_reuse_in_order
+     - A release that reaches the home before the FWD to the releaser, and a register reused for the same lock while its REL is in flight, with the later waiters checked to stay waiting.
+   * - top_murphi_pipe_merge_stage1, top_murphi_pipe_merge_stage2, top_murphi_sweep_end
+     - ACQs of one lock from two or three tiles one hop from the home, launched 0 to 6 cycles apart so that they meet in each stage of the home pipeline, and ACQs launched in the first cycle after rst_ni from random table contents, which must be granted after the sweep and not NACKed.
    * - top_tile_reset_holding
      - Tile reset while holding locks, under both recovery policies, then an access in the first cycle after it.
    * - top_tile_reset_queued
@@ -264,7 +275,7 @@ Top-level tests
      - Random groups of 1 to 8 items on few domains with nesting and mixed sizes, with backpressure.
    * - top_range_tile_reset, top_range_rst_mid_traffic
      - Tile reset of a range holder and of a range waiter, and rst_ni, in mid-traffic.
-   * - top_barrier_all, top_barrier_all_large, top_barrier_episodes, top_barrier_misuse, top_barrier_next_during_release(_large)
+   * - top_barrier_all, top_barrier_all_large, top_barrier_episodes, top_barrier_misuse, top_barrier_next_during_release, top_barrier_next_during_release_large
      - All 16 and all 64 tiles, m = 1, back-to-back episodes, MISUSE, and a tile arriving for the next episode while releases are still sent.
    * - top_amo_random_few, top_amo_random_many, top_amo_random_large
      - Random AMOs of every opcode, both sizes and mixed wake modes to few and to many words, checked against the home's serial order.
@@ -282,11 +293,6 @@ Top-level tests
      - Mixed random traffic of every operation with backpressure and gated cores, and each reset alone in it.
    * - top_counters_all, top_counters_wait_sum
      - Every per-slice counter against the model after mixed traffic, and WAIT_SUM read under traffic.
-
-Unit tests named in the design review are noc_small_random_1, noc_small_latency,
-noc_small_stream, noc_small_arbitration_1, front_random_1,
-front_gate_completion, agent_core_fwd_orders, qlock_random,
-qlock_sweep and header_check.
 
 Cover points
 ============
@@ -311,8 +317,7 @@ The following must each be reached at least once by make test:
   cycle after each reset,
 * a credit counter at zero for each class, and all five inputs of one
   router output contending,
-* the error log full with a record dropped, and every counter saturated.
-
+* the error log full with a record dropped, and every counter saturated,
 * range nesting, the capacity block set and cleared, FULL on arrival and in
   a wake pass, every AMO kind on both sizes with every wake mode, the ECC
   bypass, the waiter table full, and a barrier with one member.
@@ -473,8 +478,8 @@ The barrier_release harness resets the unit in its first cycle, since the
 unit has no clearing sweep. A release is attributed to the chosen barrier by
 the episode that the release engine sends it from, because the answer flit
 does not name the barrier. A tile may arrive again from another window while
-its earlier release still waits, so the releases owed to one pair are not
-limited to one; they are limited to the queue depth plus two. The tag RAM
+its earlier release still waits, so the releases owed to one pair are
+limited to the queue depth plus two rather than to one. The tag RAM
 drops out of the proof, because no property reads the answer's tag. The
 unit's own assertions state the same accounting as concurrent SVA for every
 barrier and tile in the barrier bench, so no bind module was added.
@@ -567,7 +572,7 @@ by make formal.
 The pass and the capacity block are therefore checked in simulation only.
 The bind module ``cmg_range_home_props`` states the three properties as
 concurrent SVA on every domain and is compiled into both builds of the range
-bench, whose 26 tests pass with it. On a copy of the unit whose fit test
+bench, so every range test checks them. On a copy of the unit whose fit test
 ignores the capacity block, its oldest-first assertion failed in
 range_random_stall at the reduced preset. The oldest-first property does not
 cover the FULL row of the capacity block. When a compatible group is
@@ -605,8 +610,8 @@ and 90% of the branches of ``rtl/`` as a whole.
 The report fails on any of the following, unless the name given is listed in
 ``dv/known_issues.lst`` with a reason:
 
-* a test of the lists without its coverage file (the test's name; a failing
-  test stops with ``$fatal`` and writes none),
+* a test of the lists without its coverage file (the test's name), because a
+  failing test stops with ``$fatal`` and writes none,
 * a total below its target (``coverage_lines`` or ``coverage_branches``),
 * a cover point that was never hit (its name as printed).
 
@@ -787,7 +792,7 @@ make test      builds every line of every ``dv/*/builds.lst`` and runs every
 make run-tests the tests of make test on the builds that an earlier make
                build left
 make coverage  merges the coverage files left by the last make test and
-               reports the figures below; it runs no test
+               reports the coverage figures, and runs no test
 make model     the Murphi models above, outside CI
 make lint      Verilator ``-Wall`` with the waivers of ``rtl/lint.vlt``, and
                slang, on cmg_small and cmg_large
@@ -842,9 +847,6 @@ Status
 ======
 
 Every area above has its bench, and the top-level bench runs every
-operation on both builds. The figures measured so far, the mutant results
-and the tests that fail are listed with their reasons in the README, under
-measured results and known issues. Coverage has been measured over part of
-the suite only, as the README says under measured results, so the reach of
-the whole suite against the 90% targets and the cover points is not yet
-known.
+operation on both builds. The README gives the measured figures, the
+coverage of the whole suite, the mutant results, and the known issues with
+their reasons.

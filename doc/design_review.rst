@@ -6,14 +6,12 @@ The architecture was reviewed against the customer's requirements before any
 design work, by working concrete cases through it step by step: operations
 that meet on the same state, full tables and queues, errors and resets in
 mid-operation, and the latency and size budgets. Every fault below was shown
-with its failing case, and the architecture was then fixed. Later changes to
-the clock-gate handshake, the tile reset, the interrupt path and the range
-capacity rules went through the same review, and their cases follow in the
-second table.
+with its failing case, and the architecture was then fixed. Faults found in
+later changes follow in the second table, in the same form.
 
-Test names are those of the Camiguin-SYNC verification plan, which also
-gives their state and the known issues. "Planned" marks a test that has no
-name yet, with what it must do.
+Test names are those of the test lists of ``dv/``, which the Camiguin-SYNC
+verification plan describes. The README gives their results and the known
+issues.
 
 Architecture
 ============
@@ -51,8 +49,10 @@ Architecture
      - medium
      - A poisoned entry with an empty TAIL is evicted when its set is full,
        and the lost mark is logged (ErrPoisonEvicted).
-     - qlock_poison (evictions in a full set and their error records at the
-       slice); at the top level planned
+     - qlock_poison and qlock_reduced_poison (evictions in a full set and
+       their error records at the slice), and top_random_locks_reduced, which
+       checks every eviction it meets against the model. No top-level test
+       forces an eviction.
    * - Q4
      - A tile is reset while a NEXT register's ACQ is NACKed or in backoff.
        The register waits for a GRANT that never comes, and eight such
@@ -125,8 +125,9 @@ Architecture
      - Arrival order is kept as a list per address and size, so the select
        is a one-hot match plus a choice among at most three heads, in two
        stages.
-     - syn/run_synth.sh cmg_waiter (+950 ps at 2,350 ps), waiter_fifo and
-       the wake-one order check of waiter_random
+     - make synth SYNTH_TOP=cmg_small, which times cmg_waiter with positive
+       slack at 2,350 ps, waiter_fifo and the wake-one order check of
+       waiter_random
    * - G1
      - The controller samples wait_req, a wake-all completes the window,
        wait_req falls, the core takes the read and wake falls, and only then
@@ -166,15 +167,16 @@ Architecture
    * - B2
      - The range home is about 83,000 cells, beyond what the layout machine
        routes, and the estimate for the small build fell far below its real
-       size of about one million cells.
+       size.
      - medium
      - The range home is hardened at 2 domains, and the estimates are
        corrected.
-     - syn/run_synth.sh cmg_range_home measured 254,951 cells at 4 domains,
-       about three times the estimate. The reduced preset builds 2 domain
-       banks of 16 entries, where the named domains of a slice share banks,
-       and maps to 33,935 cells (range_alias checks the sharing); make pnr
-       PNR_UNIT=cmg_range_home lays it out
+     - syn/run_synth.sh cmg_range_home at both presets, which puts the range
+       home at about three times the estimate at 4 domains. The reduced
+       preset builds 2 domain banks of 16 entries, where the named domains
+       of a slice share banks, and range_alias checks the sharing. make pnr
+       PNR_UNIT=cmg_range_home lays it out, and that layout has not
+       finished.
 
 Later changes
 =============
@@ -287,7 +289,7 @@ Later changes
      - medium
      - The router is laid out whole from the same config and SDC, and the
        sibling-half budget is removed from the SDC.
-     - make pnr PNR_UNIT=cmg_noc_router (met: +572.0 ps setup and +31.5 ps hold at the slow corner, 41,062 cells)
+     - make pnr PNR_UNIT=cmg_noc_router, which meets every check
    * - 11
      - ``make synth`` times every unit alone against 40% port budgets, so a
        path from a flop or RAM in one unit to a flop in another (the tag of
@@ -295,8 +297,9 @@ Later changes
        slice's combinational merge to the NI) is never timed whole.
      - medium
      - ``make sta`` links the netlists of a ``make synth`` run and times the
-       paths that cross unit ports whole. In cmg_small the worst such path has +583.9 ps between registers, and every path
-       out of cmg_barrier at least +868.6 ps, so no RTL change was needed.
+       paths that cross unit ports whole. In cmg_small the worst such path
+       has +583.9 ps between registers, and every path out of cmg_barrier at
+       least +868.6 ps, so no RTL change was needed.
      - make sta SYNTH_TOP=cmg_small, and STA_NODES="4 5" for a tile node
        and a slice node
    * - 12
@@ -325,7 +328,8 @@ Later changes
      - low
      - It is split by stage into cmg_range_front, cmg_range_compare,
        cmg_range_entries and cmg_range_count, each with its own assertions,
-       with no change of logic or timing.
+       with the shared types in cmg_range_pkg and no change of logic or
+       cycle counts. cmg_range_home keeps the instances.
      - every range bench test, range_overlap, range_group, range_order,
        range_cover, M28, M30
    * - 15
@@ -346,6 +350,6 @@ Later changes
      - The network's zero-load sweep packs pairs with disjoint XY paths into
        rounds, mutant copies reuse unchanged C++ through a compiler cache,
        and every timed run gets a core of its own. The run prints its CPU
-       time by step. It now takes 160 minutes of CPU, still above the 150
-       that would leave 2 cores a margin, and the miss is listed.
-     - .ci/run (9,583 s of CPU, 2,112 s wall on 8 cores)
+       time by step. It still takes more than the 150 minutes of CPU that
+       would leave 2 cores a margin, and the README lists the miss.
+     - .ci/run

@@ -943,6 +943,8 @@ offset  name            counts
 +0x20   WAIT_MAX        largest wait in cycles
 ======  ==============  ======================================================
 
+Offsets +0x24 to +0x3C of a slice's counters answer PSLVERR.
+
 WAIT_SUM is one 64-bit counter that saturates as a whole, and WAIT_MAX
 is the largest single wait. A read of WAIT_SUM_LO also stores the high half
 of the same sum, and WAIT_SUM_HI of that slice returns the stored half until
@@ -963,7 +965,7 @@ that owns the object:
   group granted at once, refused or purged is not counted.
 * A wait on an address that was recorded counts the cycles from its record
   to its wake, measured at the home. A WAIT answered at once, with FULL, or
-  purged is not counted. Offsets +0x24 to +0x3C answer PSLVERR.
+  purged is not counted.
 
 Targets
 =======

@@ -600,22 +600,34 @@ waiter tells from an AMO's wake by the ``returned`` bit.
 Slice ports
 -----------
 
-Beyond the ports it had with the queue-lock home alone, ``cmg_slice`` has:
+``cmg_slice`` takes the flit types ``req_flit_t``, ``fwd_flit_t`` and
+``rsp_flit_t`` as type parameters and ``Cfg`` as its configuration.
 
-===============  ===  =====  ==============================================
-port             dir  width  meaning
-===============  ===  =====  ==============================================
-mem_init_done_o  out  1      the sync memory has been zeroed (INIT_STATUS[1])
-ecc_used_o       out  1      the armed ECC injection was applied, so the CSR
-                             block clears ECC_CTRL[31]
-err_drop_o       out  2      error records dropped at the slice's own queues
-                             in this cycle, added to ERRLOG_STATUS[15:8]
-===============  ===  =====  ==============================================
+=================================  ======  ===================  ==============================================
+port                               dir     type                 meaning
+=================================  ======  ===================  ==============================================
+clk_i, rst_ni                      in      logic                clock and subsystem reset
+slice_id_i                         in      [SliceIdW-1:0]       slice number (strap)
+node_i                             in      cmg_node_t           node of the slice (strap)
+csr_cfg_i                          in      cmg_csr_cfg_t        register settings, of which the slice uses
+                                                                the ECC injection fields
+req_valid_i, req_ready_o, req_i    in/out  req_flit_t           requests from the NI
+fwd_valid_o, fwd_ready_i, fwd_o    out/in  fwd_flit_t           forwards to the NI
+rsp_valid_o, rsp_ready_i, rsp_o    out/in  rsp_flit_t           responses to the NI
+event_o                            out     cmg_slice_event_t    registered OR of the unit events
+init_done_o                        out     logic                the lock-table sweep has ended (INIT_STATUS[0])
+mem_init_done_o                    out     logic                the sync memory has been zeroed (INIT_STATUS[1])
+ecc_used_o                         out     logic                the armed ECC injection was applied, so the
+                                                                CSR block clears ECC_CTRL[31]
+err_valid_o, err_ready_i, err_o    out/in  cmg_err_rec_t        error records toward the log funnel
+err_drop_o                         out     [1:0]                error records dropped at the slice's own
+                                                                queues in this cycle, added to
+                                                                ERRLOG_STATUS[15:8]
+=================================  ======  ===================  ==============================================
 
-``init_done_o`` stays the lock-table sweep (INIT_STATUS[0]). The slice
-merges the error records of the queue-lock home, the AMO unit and the waiter
-into its error queue round-robin, and a record that meets a full queue is
-dropped and counted through ``err_drop_o``, never held.
+The slice merges the error records of the queue-lock home, the AMO unit and
+the waiter into its error queue round-robin, and a record that meets a full
+queue is dropped and counted through ``err_drop_o``, never held.
 
 Range home
 ==========

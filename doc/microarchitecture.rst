@@ -246,8 +246,8 @@ class at injection. Forwards and responses are handed to the agent on
 arrival, and requests to the slice, which may backpressure. A request that
 reaches a node without a slice is dropped and its credit returned.
 
-The zero-load figure at the endpoints is exact: a flit whose injection
-handshake completes in cycle c is presented at the destination endpoint in
+At zero load a flit whose injection handshake completes in cycle c is
+presented at the destination endpoint in
 cycle c + 2(h + 1), and in cycle c + 2 when source and destination share a
 node.
 

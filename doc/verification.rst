@@ -467,9 +467,9 @@ A flit written into a class buffer leaves it once and in order
 unchanged on that output's link one cycle later (noc_switch), so no flit is
 lost, duplicated or reordered within a class between one input and one
 output. The arbitration bound of the microarchitecture manual follows from
-noc_arbiter: at most two turns of other classes come first, each lasts at most
-5 cycles because the output of that class serves at most 4 other inputs before
-it, and the flit's own output then serves at most k - 1 others. Both
+noc_arbiter. At most two turns of other classes come first, each lasts at
+most 5 cycles because the output of that class serves at most 4 other inputs
+before it, and the flit's own output then serves at most k - 1 others. Both
 whole-router properties run as concurrent SVA on every router of the noc
 benches (``cmg_noc_router_props``), with the bound counted in grants of the
 head's output as the manual states it.

@@ -183,8 +183,8 @@ The slacks are OpenSTA's on those netlists.
 | cmg_slice_events | small | 420 | +1,320.9 ps | from the event register to event_o |
 
 `make synth SYNTH_TOP=cmg_tile_agent` keeps every submodule as its own
-module and times the whole netlist: 50,433 cells and +294.7 ps, worst path
-from tile_clear_i into the NEXT registers.
+module and times the whole netlist. It gives 50,433 cells and +294.7 ps, with
+the worst path from tile_clear_i into the NEXT registers.
 
 `make synth` runs with `SYNTH_ARGS=-noabc` and the flow's one-pass ABC area
 script, with 2 jobs (`SYNTH_JOBS`). cmg_small was synthesized on the RTL of

@@ -665,6 +665,8 @@ Everything else that can meet on one object has the outcome below.
      - Order free. The injection goes to the first write of the word that the home executes after the arm reaches it.
    * - ERRLOG_POP and a record arriving at a full log
      - If both occur in one cycle, the pop takes effect first and the record is kept.
+   * - A release and the end of its lease
+     - Order free. A LOCK_REL or RANGE_END accepted between L and L + L/16 + 24 cycles after the window first read HOLDING can come before or after the expiry, so the LeaseExpired record is logged at most once and possibly not at all.
    * - Completion and interrupt on a held WAIT read
      - The completion wins if both occur in one cycle.
    * - Doorbell and IRQ_STATUS clear

@@ -29,8 +29,8 @@ large  64     8x8    8       (1,1) (5,1) (3,2) (7,2) (0,5) (4,5) (2,6) (6,6)
 
 Three presets of ``cmg_cfg_t`` are defined in ``rtl/cmg_pkg.sv``, and only
 the first two are shipped. ``CmgCfgReduced`` has the mesh and slices of the
-small build with smaller home units, and serves unit layouts and formal
-proofs. The home-unit sizes are per slice, except that range entries, the
+small build with smaller home units, and serves unit layouts, formal proofs
+and one top-level testbench. The home-unit sizes are per slice, except that range entries, the
 held and open limits and the group slots are per range domain:
 
 =======  =============  ==============  =========  =========  ===========  =======  ========  ==========  ==========

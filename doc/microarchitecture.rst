@@ -1399,7 +1399,8 @@ placed at a lower utilization to give its pins enough perimeter
 is placed at 30%. At the default 40% the pin placer stops on both.
 
 The port delays count from the clock at a flop of the unit, not from the
-clock root. Counted from the root, cmg_csr's first layout stopped in clock
+clock root. Counted from the root, the first layout of cmg_csr (``make pnr
+PNR_UNIT=cmg_csr``) stopped in clock
 tree synthesis at the flow's buffer limit after 2,172 hold buffers, with a
 worst hold slack of -177.8 ps left on inputs registered directly
 (``event_q``). Counted from a flop, it needed 196 hold buffers.

@@ -1201,8 +1201,7 @@ releases every HELD NEXT register, marks every WAITING register ABANDONED
 and frees every register in BACKOFF, all in one cycle. It waits until the
 releases have been sent, sends PURGE to slices 0, 1 and so on in turn, and
 enables the port again when every PURGE_DONE has arrived and the tile reset
-has ended. NEXT
-registers, the NI and the router are reset only by rst_ni.
+has ended. NEXT registers, the NI and the router are reset only by rst_ni.
 
 RAMs
 ====
@@ -1276,7 +1275,8 @@ The units cmg_range_home, cmg_waiter, cmg_barrier, cmg_tile_agent,
 cmg_noc_router, cmg_amo_unit, cmg_qlock_home, cmg_csr and cmg_recovery_log
 are synthesized as jobs of their own with the build's preset, ``SYNTH_JOBS``
 at a time (2 unless set). The job of the top holds them as black boxes, so
-it contains the glue, the network interfaces and the slice dispatch. slang
+it contains the glue, the network interfaces, the slice dispatch, the
+response merge, the error funnel and the reset synchronizers. slang
 gives identical instances one body and every module is kept, so each
 distinct module and parameter set is mapped once. Mapping uses the flow's
 ABC area script (``ABC_AREA = 1``), a single pass, because the speed script
@@ -1284,15 +1284,11 @@ had not finished cmg_waiter after 68 minutes. OpenSTA times every job at the
 slow corner with an ideal clock and before placement, with the units of the
 top's job left as black boxes. A path between the glue and a unit is
 therefore timed on the unit's side only, and ``make sta`` (below) times it
-whole. ``syn/synth_summary.py`` prints the
-cells of every module and of the whole and the worst setup slack, and fails
-on a missing report section or a line it cannot parse.
-``syn/run_synth.sh <unit>`` runs the same config on one unit, with small
-modules flattened into their parents, up to the floorplan.
-
-The job of the top counts the network interfaces, the slice dispatch, the
-response merge, the error funnel and the reset synchronizers. The README
-gives the figures of the last run of each build.
+whole. ``syn/synth_summary.py`` prints the cells of every module and of the
+whole and the worst setup slack, and fails on a missing report section or a
+line it cannot parse. ``syn/run_synth.sh <unit>`` runs the same config on
+one unit, with small modules flattened into their parents, up to the
+floorplan. The README gives the figures of the last run of each build.
 
 Paths between units
 -------------------

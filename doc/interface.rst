@@ -27,11 +27,11 @@ small  16     4x4    2       (1,1) (2,2)
 large  64     8x8    8       (1,1) (5,1) (3,2) (7,2) (0,5) (4,5) (2,6) (6,6)
 =====  =====  =====  ======  ===============================================
 
-Three presets of ``cmg_cfg_t`` are defined in ``rtl/cmg_pkg.sv``, and only
-the first two are shipped. ``CmgCfgReduced`` has the mesh and slices of the
-small build with smaller home units, and serves unit layouts, formal proofs
-and one top-level testbench. The home-unit sizes are per slice, except that range entries, the
-held and open limits and the group slots are per range domain:
+Three presets of ``cmg_cfg_t`` are defined in ``rtl/cmg_pkg.sv``, and only the
+first two are shipped. ``CmgCfgReduced`` has the mesh and slices of the small
+build with smaller home units, and serves unit layouts, formal proofs and one
+top-level testbench. The home-unit sizes are per slice, except that range
+entries, the held and open limits and the group slots are per range domain:
 
 =======  =============  ==============  =========  =========  ===========  =======  ========  ==========  ==========
 preset   range domains  range entries   held       open       group slots  waiters  barriers  lock table  sync words
@@ -337,10 +337,10 @@ without a request:
 3. NO_NEXT if no NEXT register is FREE.
 
 Otherwise the window goes PENDING, a FREE NEXT register is taken and ACQ goes
-to the home. The home either grants at once (the lock was free), or queues
-the request behind the current tail, or answers NACK when the lock's set has
-no free way. A NACK is retried by the tile after at least NACK_BACKOFF
-cycles, as often as needed, with the window PENDING throughout. When the grant arrives
+to the home. The home either grants at once (the lock was free), or queues the
+request behind the current tail, or answers NACK when the lock's set has no
+free way. A NACK is retried by the tile after at least NACK_BACKOFF cycles, as
+often as needed, with the window PENDING throughout. When the grant arrives
 the window becomes HOLDING with code OK, hold 1 and the grant's poison bit.
 
 A tile can acquire the same lock again while its own last release of it is
@@ -689,13 +689,13 @@ Narrow transfers (AxSIZE below 3) and partial strobes are legal. The register
 is selected by address bits [11:3]. A read returns the whole 64-bit register
 on the data bus, and the core takes its lanes. A write uses the WSTRB bits
 that lie inside the beat's byte lanes, given by the beat address and AxSIZE,
-and ignores the others. On ARG0, ARG1, IRQ_STATUS and IRQ_ENABLE only the strobed bytes are written.
-On a launch register the unstrobed bytes read as zero, and every beat with
-any strobe set launches, while a beat with no strobe is ignored and answers
-OKAY. Note that a launch register written as two 32-bit beats launches twice,
-each time with the other half zero, so a launch with fields above bit 31 (a
-lock address above 4 GiB, an AMO, a 64-bit WAIT_ADDR, a RANGE_ADD) must be
-written as one 64-bit beat.
+and ignores the others. On ARG0, ARG1, IRQ_STATUS and IRQ_ENABLE only the
+strobed bytes are written. On a launch register the unstrobed bytes read as
+zero, and every beat with any strobe set launches, while a beat with no strobe
+is ignored and answers OKAY. Note that a launch register written as two 32-bit
+beats launches twice, each time with the other half zero, so a launch with
+fields above bit 31 (a lock address above 4 GiB, an AMO, a 64-bit WAIT_ADDR, a
+RANGE_ADD) must be written as one 64-bit beat.
 
 Reads of launch registers and of reserved offsets, and writes to STATUS,
 RESULT, WAIT, TILE_INFO and reserved offsets, answer SLVERR, return zero data
@@ -771,15 +771,15 @@ rst_ni alone
 
 rst_ni resets the whole subsystem, every tile and slice and the APB block.
 While it is low, and until its synchronized copy has ended, every AXI READY
-and VALID output, PREADY, wait_req_o, wake_o and irq_o are low. Afterwards every
-register reads its reset value (zero for ARG0 and ARG1), every window is IDLE
-and no lock, range, waiter or barrier exists. The lock tables are then cleared by a 128-cycle
-sweep, and the sync memories are zeroed. An access presented in the first
-cycle after rst_ni rises waits for READY and then completes normally, and a
-request it launches waits at the home until the clearing ends. INIT_STATUS
-shows when each clearing has ended. The AXI ports keep every READY low for
-two cycles more, while the tile reset synchronizers take up the level of
-tile_rst_ni.
+and VALID output, PREADY, wait_req_o, wake_o and irq_o are low. Afterwards
+every register reads its reset value (zero for ARG0 and ARG1), every window is
+IDLE and no lock, range, waiter or barrier exists. The lock tables are then
+cleared by a 128-cycle sweep, and the sync memories are zeroed. An access
+presented in the first cycle after rst_ni rises waits for READY and then
+completes normally, and a request it launches waits at the home until the
+clearing ends. INIT_STATUS shows when each clearing has ended. The AXI ports
+keep every READY low for two cycles more, while the tile reset synchronizers
+take up the level of tile_rst_ni.
 
 tile_rst_ni alone
 -----------------
@@ -885,9 +885,9 @@ offset   name            access  reset        contents
 
 BUILD reads 0x00024410 in the small build and 0x00088840 in the large build.
 INIT_STATUS bit 0 rises once every slice has finished its lock-table sweep.
-Bit 1 rises once every sync memory is zeroed. A DOORBELL write naming a tile at or beyond the tile
-count has no effect, and so does an ERR_TARGET at or beyond it, which leaves
-every error bit low.
+Bit 1 rises once every sync memory is zeroed. A DOORBELL write naming a tile
+at or beyond the tile count has no effect, and so does an ERR_TARGET at or
+beyond it, which leaves every error bit low.
 
 ECC injection is armed by writing ECC_CTRL with bit 31 set. The next write of
 the sync word at ECC_ADDR stores the data XOR the two data masks and the
@@ -915,8 +915,8 @@ all.
 The error log holds up to 16 records in arrival order. A record that arrives
 while the log is full is dropped and counted in ERRLOG_STATUS[15:8], which
 saturates at 255. A record that a slice drops because its own error queue is
-full is counted there as well. Reading DATA0 and DATA1 of an empty log returns zero, and
-a pop of an empty log has no effect. A record is 53 bits:
+full is counted there as well. Reading DATA0 and DATA1 of an empty log returns
+zero, and a pop of an empty log has no effect. A record is 53 bits:
 
 =======  ======  ===================================================
 bits     field   meaning

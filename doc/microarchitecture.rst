@@ -50,11 +50,11 @@ Tile node
 ``cmg_agent_core``. The front end converts AXI bursts into single-beat
 register accesses on an internal register bus and keeps at most one read
 outstanding toward the core. The core (split into ``cmg_agent_window``,
-``cmg_agent_next``, ``cmg_agent_msg`` and ``cmg_recovery``) decodes each access, checks launches, builds
-request flits and takes forwards and responses from the NI. The NI must never
-stall a forward or response at the tile, so every message the tile can
-receive has a window or NEXT register waiting for it, and any message it
-sends in reply is generated later from that register.
+``cmg_agent_next``, ``cmg_agent_msg`` and ``cmg_recovery``) decodes each
+access, checks launches, builds request flits and takes forwards and responses
+from the NI. The NI must never stall a forward or response at the tile, so
+every message the tile can receive has a window or NEXT register waiting for
+it, and any message it sends in reply is generated later from that register.
 
 =================  ========  ==========================================================
 signal             dir       meaning
@@ -431,9 +431,9 @@ checks.
 Lock home pipeline
 ------------------
 
-The lock table has ``lock_sets`` sets of ``lock_ways`` ways (256 x 4 in
-both shipped builds, 16 x 2 at the reduced preset), indexed by the set hash
-of the interface specification, and holds the full lock word as its tag. It is read
+The lock table has ``lock_sets`` sets of ``lock_ways`` ways (256 x 4 in both
+shipped builds, 16 x 2 at the reduced preset), indexed by the set hash of the
+interface specification, and holds the full lock word as its tag. It is read
 and written in one pipeline at one request per cycle:
 
 =====  =====================================================================
@@ -456,8 +456,8 @@ only after every earlier answer of the home.
 
 After rst_ni a sweep clears the table, writing one row in every bank per
 cycle, which takes the smaller of the set count and 128 cycles (128 in the
-shipped builds, 16 at the reduced preset). The slice holds queue-lock requests in its input queue
-until the sweep ends, which INIT_STATUS bit 0 reports.
+shipped builds, 16 at the reduced preset). The slice holds queue-lock requests
+in its input queue until the sweep ends, which INIT_STATUS bit 0 reports.
 
 Home units
 ==========
@@ -568,16 +568,16 @@ AMO unit and waiter
 The AMO unit passes one ``cmg_wait_op_t`` per cycle at most to the waiter,
 in pipeline order, with no backpressure:
 
-* ``WaitOpRecord`` for a WAIT whose word equals the expected value. The
-  waiter records it, or answers WAIT_RSP with FULL when no entry is free.
+* ``WaitOpRecord`` for a WAIT whose word equals the expected value. The waiter
+  records it, or answers WAIT_RSP with FULL when no entry is free.
 * ``WaitOpWake`` for an AMO that changed the value and has wake mode ONE or
-  ALL, and for a WAKE_RETURN (mode ONE, with ``returned`` set). ``sync_addr`` and ``size64`` are
-  those of the AMO, so the bytes written are the word for 64 bits and the
-  half selected by address bit 2 for 32 bits.
-* ``WaitOpPurge`` for a PURGE of ``tile``. The waiter drops every entry of
-  the tile, including from the middle of a list. Answers to the tile that
-  were already woken are still sent, before ``purge_done_o``, because the
-  tile returns a wake-one as WAKE_RETURN and the next waiter must get it.
+  ALL, and for a WAKE_RETURN (mode ONE, with ``returned`` set). ``sync_addr``
+  and ``size64`` are those of the AMO, so the bytes written are the word for
+  64 bits and the half selected by address bit 2 for 32 bits.
+* ``WaitOpPurge`` for a PURGE of ``tile``. The waiter drops every entry of the
+  tile, including from the middle of a list. Answers to the tile that were
+  already woken are still sent, before ``purge_done_o``, because the tile
+  returns a wake-one as WAKE_RETURN and the next waiter must get it.
 
 ``wait_room_i`` is a registered output of the waiter. When it is high in a
 cycle in which the AMO unit accepts a request, the waiter must be able to
@@ -726,12 +726,12 @@ compare 2  reduces the vectors with the entry states of that cycle, collects
            item
 =========  ==================================================================
 
-An item is stored in the lowest free entry as collecting when the open
-count is below range_open_limit, and is otherwise discarded. Items are
-taken only while the stream and compare stages are empty. RANGE_BEGIN gathers the collecting
-entries of its tile and tag. When the count in the request is 0 or differs
-from the number gathered, the group is freed in stage 2 and answered FULL.
-RANGE_END gathers the held entries of its tile and tag and passes the
+An item is stored in the lowest free entry as collecting when the open count
+is below range_open_limit, and is otherwise discarded. Items are taken only
+while the stream and compare stages are empty. RANGE_BEGIN gathers the
+collecting entries of its tile and tag. When the count in the request is 0 or
+differs from the number gathered, the group is freed in stage 2 and answered
+FULL. RANGE_END gathers the held entries of its tile and tag and passes the
 pipeline as one operation behind every group ahead of it.
 
 Stage 2 reads the entry states in the cycle it decides, so a group always
@@ -836,11 +836,11 @@ The AMO unit holds the sync memory of its slice, ``sync_words`` words of 64
 data bits with 8 SECDED check bits each (2,048 in the shipped builds, 256 at
 the reduced preset). The word index is taken from the low bits of the word
 address, and the address bits above it are ignored. The data bits are placed
-in row banks of fakeregfile_128x64 macros, 16 of them at 2,048 words. The check bytes of eight words share one 64-bit
-row of two further macros and are written through the macro write mask. A
-(72,64) Hsiao code protects each word. Its H matrix is built by a function in
-``cmg_amo_pkg``, and ``cmg_secded_enc`` and ``cmg_secded_dec`` are the
-encoder and decoder.
+in row banks of fakeregfile_128x64 macros, 16 of them at 2,048 words. The
+check bytes of eight words share one 64-bit row of two further macros and are
+written through the macro write mask. A (72,64) Hsiao code protects each word.
+Its H matrix is built by a function in ``cmg_amo_pkg``, and ``cmg_secded_enc``
+and ``cmg_secded_dec`` are the encoder and decoder.
 
 After rst_ni a sweep writes zero into one row of every bank per cycle, for
 the smaller of the word count and 128 cycles, and ``init_done_o`` rises when
@@ -860,11 +860,11 @@ s4     write    write data and check byte
 =====  =======  ==============================================================
 
 The execute stage computes the new word, the old value and the changed and
-equal flags in ``cmg_amo_alu``. WAIT is executed as a LOAD that writes
-nothing unless a correction is pending, and its compare decides between MISMATCH and a record in the
-waiter. WAKE_RETURN and PURGE do not touch the memory. They keep their place
-in the pipeline, so the waiter sees every operation in the order in which the
-memory saw it.
+equal flags in ``cmg_amo_alu``. WAIT is executed as a LOAD that writes nothing
+unless a correction is pending, and its compare decides between MISMATCH and a
+record in the waiter. WAKE_RETURN and PURGE do not touch the memory. They keep
+their place in the pipeline, so the waiter sees every operation in the order
+in which the memory saw it.
 
 Bypass
 ------
@@ -991,13 +991,13 @@ Answers
 -------
 
 A woken entry becomes pending. In ``cmg_waiter_answer`` a round-robin pick
-over the pending entries, taking turns with the FULL queue, chooses one answer per cycle into an
-output queue of 4 entries, and the entry is free again once it is picked.
-The answer is a WAIT_RSP with status OK. A wake-one answer has ``wake_one``
-set and carries a ``cmg_wake_info_t`` with the sync address and size of the
-waking operation. A wake-all answer has ``wake_one`` clear. Every answer
-also gives a wait sample in lane ``WaitSrcAddr`` of ``event_o``, the cycles
-from the record to the pick.
+over the pending entries, taking turns with the FULL queue, chooses one answer
+per cycle into an output queue of 4 entries, and the entry is free again once
+it is picked. The answer is a WAIT_RSP with status OK. A wake-one answer has
+``wake_one`` set and carries a ``cmg_wake_info_t`` with the sync address and
+size of the waking operation. A wake-all answer has ``wake_one`` clear. Every
+answer also gives a wait sample in lane ``WaitSrcAddr`` of ``event_o``, the
+cycles from the record to the pick.
 
 ``wait_room_o`` is registered. It is high while the input queue and the FULL
 queue can both take ``WaiterSlack`` (8) more operations beyond those already
@@ -1008,12 +1008,13 @@ PURGE
 
 A PURGE stays in the match stage until it is done. Once the select stage is
 empty it takes the set of listed entries of its tile and unlinks one per
-cycle, lowest entry first (a second ``cmg_waiter_first``). The predecessor
-of an entry is found by a one-hot match on the next pointers, and head, tail and fences are repaired as described above. Answers
-already pending are not dropped, including those to the purged tile. A
-wake-one among them comes back from the tile as WAKE_RETURN, and dropping
-it here would lose the wake. The PURGE leaves the output queue as a marker
-after every pending answer and every FULL answer queued before it.
+cycle, lowest entry first (a second ``cmg_waiter_first``). The predecessor of
+an entry is found by a one-hot match on the next pointers, and head, tail and
+fences are repaired as described above. Answers already pending are not
+dropped, including those to the purged tile. A wake-one among them comes back
+from the tile as WAKE_RETURN, and dropping it here would lose the wake. The
+PURGE leaves the output queue as a marker after every pending answer and every
+FULL answer queued before it.
 
 WAKE_RETURN
 -----------

@@ -2,13 +2,13 @@
 Camiguin-SYNC verification plan
 ===============================
 
-Camiguin-SYNC is checked at four levels: unit testbenches for the units
-whose behaviour is hardest to reach from the ports, a top-level testbench
-that drives the small and large builds through their ports, SymbiYosys
-proofs of single units, and Murphi models of the queue-lock protocol. Expected values come from one
-transaction-level reference model written from the Camiguin-SYNC interface
-specification, or from an independent implementation, and never from the
-design. Where the model and the RTL disagree, the specification decides
+Camiguin-SYNC is checked at four levels: unit testbenches for the units whose
+behaviour is hardest to reach from the ports, a top-level testbench that
+drives the small and large builds through their ports, SymbiYosys proofs of
+single units, and Murphi models of the queue-lock protocol. Expected values
+come from one transaction-level reference model written from the Camiguin-SYNC
+interface specification, or from an independent implementation, and never from
+the design. Where the model and the RTL disagree, the specification decides
 which one is fixed.
 
 Testbench structure
@@ -107,13 +107,13 @@ NACKed and retried.
 The network latency tests (noc_small_latency, noc_large_latency) send one
 response for every ordered pair of agents, a node to itself included, a
 request from every agent to every slice, and a forward and a response from
-every slice to every agent. That is 352 flits on the 4x4 mesh and 5,632 on the 8x8
-mesh. Flits whose XY paths share no router input port, output port or link
+every slice to every agent. That is 352 flits on the 4x4 mesh and 5,632 on the
+8x8 mesh. Flits whose XY paths share no router input port, output port or link
 cannot meet, so the bench packs the flits greedily, longest path first, into
 rounds of disjoint paths. It computes every path from the XY rule itself and
 checks each round for disjointness before sending it. A round is sent only
-when the mesh is idle, with every buffer empty and every credit returned,
-and every flit in it must arrive exactly 2(h + 1) cycles after its injection
+when the mesh is idle, with every buffer empty and every credit returned, and
+every flit in it must arrive exactly 2(h + 1) cycles after its injection
 handshake. The test fails on any flit that is late, early or never measured.
 Each test prints its round count, which is 50 rounds (505 cycles) on the 4x4
 mesh and 254 rounds (4,581 cycles) on the 8x8 mesh in make test.
@@ -484,21 +484,21 @@ drops out of the proof, because no property reads the answer's tag. The
 unit's own assertions state the same accounting as concurrent SVA for every
 barrier and tile in the barrier bench, so no bind module was added.
 
-The waiter harnesses reset the unit in their first cycle and shrink the
-table of ``CmgCfgReduced`` to 4 entries, because both inductions at 8
-entries ran for seven minutes without a result. With 4 entries the table
-fills, so FULL answers are part of the proof. The harness assumes that a
-window sends no second WAIT while its first is owed, and that the sender
-offers an operation only while the waiter shows room, without the slack the
-interface allows. Both are legal uses of the interface. The induction invariants state that the
-WAIT owed to the chosen window sits in exactly one place (the input queue, the
+The waiter harnesses reset the unit in their first cycle and shrink the table
+of ``CmgCfgReduced`` to 4 entries, because both inductions at 8 entries ran
+for seven minutes without a result. With 4 entries the table fills, so FULL
+answers are part of the proof. The harness assumes that a window sends no
+second WAIT while its first is owed, and that the sender offers an operation
+only while the waiter shows room, without the slack the interface allows. Both
+are legal uses of the interface. The induction invariants state that the WAIT
+owed to the chosen window sits in exactly one place (the input queue, the
 match stage, a listed or pending entry, the FULL queue, the answer register or
-the output queue), the fill levels of the three queues against the room
-shown, the flags and links of the entry lists (one head, one tail and one
-predecessor per entry, successors in the same list), and the select stage's
-copy of the heads of its word. waiter_wake_order adds a record-order matrix
-kept by the harness and states that every list runs oldest first and that
-every valid fence points at the youngest older entry of the other list.
+the output queue), the fill levels of the three queues against the room shown,
+the flags and links of the entry lists (one head, one tail and one predecessor
+per entry, successors in the same list), and the select stage's copy of the
+heads of its word. waiter_wake_order adds a record-order matrix kept by the
+harness and states that every list runs oldest first and that every valid
+fence points at the youngest older entry of the other list.
 
 cmg_waiter_props runs in the waiter and waiter_reduced builds. It follows
 every entry from its record to its answer or its withdrawal, checks that an
@@ -757,26 +757,26 @@ acquires, three AMOs and one barrier episode. The netlist flattens each
 unpacked port array with element 0 in the highest bits, and the bench and
 ``cmg_small_flat.sv`` follow that order.
 
-The whole netlist of cmg_small needs about 27 GB in Icarus, so node mode
-keeps gates where the test traffic runs. These instances take the netlists of
-make synth: the tile agent and the router of node 9, and the router and the
-five home units (lock, range, AMO, waiter and barrier) of the slice on node 5.
-The top's own netlist holds the glue that synthesis did not black-box, so
-every NI, the glue of both slices, the reset synchronizers and the flops of
-cmg_top are gates too. Every other unit instance (the remaining 15 tile agents and 14 routers, the
-home units of the slice on node 10, the register block and the error log) is
-the unit's RTL as Yosys elaborates it: read_slang with the build's preset,
-proc, flatten and bwmuxmap, written out without techmap and renamed
-``<unit>_rtl``. That form is the RTL elaborated by Yosys, not gates, and it
-carries no assertions. ``node_netlist.py`` binds each unit instance, copies a
-module that holds both forms, and fails unless each gate instance holds ASAP7
-cells and no word-level one does. It prints the binding with the cell count
-per instance. Icarus is stopped at 10 GB and after four hours in this mode
-(``GATE_MEMORY_KB`` and ``GATE_SECONDS``). Its compiler runs without the
-nodangle pass here, because that pass unlinks every merged clock event of the
-word-level units by walking the clock net, so its time grows with the product
-of those events and the flops in gates. The pass only deletes unused nets and
-merges events, and leaving it out costs memory.
+The whole netlist of cmg_small needs about 27 GB in Icarus, so node mode keeps
+gates where the test traffic runs. These instances take the netlists of make
+synth: the tile agent and the router of node 9, and the router and the five
+home units (lock, range, AMO, waiter and barrier) of the slice on node 5. The
+top's own netlist holds the glue that synthesis did not black-box, so every
+NI, the glue of both slices, the reset synchronizers and the flops of cmg_top
+are gates too. Every other unit instance (the remaining 15 tile agents and 14
+routers, the home units of the slice on node 10, the register block and the
+error log) is the unit's RTL as Yosys elaborates it: read_slang with the
+build's preset, proc, flatten and bwmuxmap, written out without techmap and
+renamed ``<unit>_rtl``. That form is the RTL elaborated by Yosys, not gates,
+and it carries no assertions. ``node_netlist.py`` binds each unit instance,
+copies a module that holds both forms, and fails unless each gate instance
+holds ASAP7 cells and no word-level one does. It prints the binding with the
+cell count per instance. Icarus is stopped at 10 GB and after four hours in
+this mode (``GATE_MEMORY_KB`` and ``GATE_SECONDS``). Its compiler runs without
+the nodangle pass here, because that pass unlinks every merged clock event of
+the word-level units by walking the clock net, so its time grows with the
+product of those events and the flops in gates. The pass only deletes unused
+nets and merges events, and leaving it out costs memory.
 
 The README lists the result, wall time and memory of each mode that has run.
 

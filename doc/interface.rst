@@ -643,6 +643,8 @@ Everything else that can meet on one object has the outcome below.
      - Order free. If the AMO is first, the WAIT compares with its new value. If the WAIT is first, it is recorded and the AMO wakes it by its wake mode.
    * - Wake-one with several waiters
      - The oldest waiter whose bytes overlap the written bytes is woken.
+   * - WAITs of several tiles on a home with few free waiter entries
+     - Order free. Entries go to the WAITs in the order the home executes them, and a WAIT that finds none ends with FULL.
    * - A returned wake-one and WAITs on the same bytes
      - The returned wake goes to the oldest waiter on those bytes when the WAKE_RETURN reaches the home, which can be a WAIT recorded after the waking AMO.
    * - RANGE_ADDs of several tiles to a domain with few free entries

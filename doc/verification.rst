@@ -118,7 +118,7 @@ handshake. The test fails on any flit that is late, early or never measured.
 Each test prints its round count, which is 50 rounds (505 cycles) on the 4x4
 mesh and 254 rounds (4,581 cycles) on the 8x8 mesh in make test.
 
-The following tests cover the range home's PURGE pass, the barrier's tag RAM
+The following tests check the range home's PURGE pass, the barrier's tag RAM
 (later cases 7 and 9 of the design review), the reset value of ARG0 and ARG1,
 the launches that a window refuses, and the reads of WAIT_SUM, WAIT_MAX and the
 waiter table at their limits:
@@ -344,7 +344,7 @@ Harnesses build their requests from a few free fields and constants, so that
 the unused bits of every register fold away, and they restrict addresses to a
 few values where noted. Units with a clearing sweep are started in the state
 the sweep leaves (pipeline and queues empty, memory zero), because the sweep
-is longer than any useful bound. The sweep itself is covered by simulation
+is longer than any useful bound. The sweep itself is checked in simulation
 only (qlock_sweep, amo_sweep and the random-init top-level tests). Where a
 harness replaces ``cmg_ram_1r1w`` by ``dv/formal/cmg_ram_1r1w_row0.sv``, the
 stand-in stores row 0 alone and asserts that every read addresses row 0.
@@ -580,8 +580,8 @@ answered FULL for lack of room, no group is left waiting, so a younger group
 granted later in the same pass is not flagged. The bench's model of held and
 waiting groups predicts every answer, and that case with it.
 
-The following properties of the plan are not proved, or are proved only up
-to the bounds above. Simulation covers them:
+The following properties are not proved, or are proved only up to the bounds
+above, and are checked in simulation only, in the places named:
 
 * cmg_waiter: every recorded WAIT answered at least once, a liveness
   property that the invariants do not give (waiter bench, top_wait_wake).

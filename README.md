@@ -26,7 +26,7 @@ The Camiguin-SYNC interface specification (`doc/interface.rst`) defines
 what is seen at the ports and registers. The Camiguin-SYNC microarchitecture
 manual (`doc/microarchitecture.rst`) describes the units, messages and
 budgets, the Camiguin-SYNC design review (`doc/design_review.rst`) keeps the
-faults found in the plan and the tests that cover them, and the
+faults found in the plan and the tests and runs that check them, and the
 Camiguin-SYNC verification plan (`doc/verification.rst`) describes the
 testbenches, proofs and models. The C register header `include/cmg_sync.h`
 covers the APB registers and the command page.

@@ -1003,8 +1003,8 @@ cycles from the record to the pick.
 queue can both take ``WaiterSlack`` (8) more operations beyond those already
 queued.
 
-PURGE
------
+Waiter PURGE
+------------
 
 A PURGE stays in the match stage until it is done. Once the select stage is
 empty it takes the set of listed entries of its tile and unlinks one per

@@ -9,10 +9,8 @@ the work. The subsystem provides FIFO queue locks, address-range locks, far
 atomic operations on a dedicated sync memory, wait-on-address and barriers.
 A core that blocks on an operation can have its clock stopped by the tile's
 clock controller, and the subsystem wakes it when the operation completes.
-An APB4 port holds the configuration, the error log and the counters.
-
-This document gives everything that is visible at the ports and registers.
-The internal structure is described in the Camiguin-SYNC microarchitecture
+An APB4 port holds the configuration, the error log and the counters. The
+internal structure is described in the Camiguin-SYNC microarchitecture
 manual.
 
 Builds and placement
@@ -29,11 +27,11 @@ small  16     4x4    2       (1,1) (2,2)
 large  64     8x8    8       (1,1) (5,1) (3,2) (7,2) (0,5) (4,5) (2,6) (6,6)
 =====  =====  =====  ======  ===============================================
 
-Three presets of ``cmg_cfg_t`` are defined in ``rtl/cmg_pkg.sv``, and only
-the first two are shipped. ``CmgCfgReduced`` has the mesh and slices of the
-small build with smaller home units, and serves unit layouts and formal
-proofs. The home-unit sizes are per slice, except that range entries, the
-held and open limits and the group slots are per range domain:
+Three presets of ``cmg_cfg_t`` are defined in ``rtl/cmg_pkg.sv``, and only the
+first two are shipped. ``CmgCfgReduced`` has the mesh and slices of the small
+build with smaller home units, and serves unit layouts, formal proofs and one
+top-level testbench. The home-unit sizes are per slice, except that range
+entries, the held and open limits and the group slots are per range domain:
 
 =======  =============  ==============  =========  =========  ===========  =======  ========  ==========  ==========
 preset   range domains  range entries   held       open       group slots  waiters  barriers  lock table  sync words
@@ -339,10 +337,10 @@ without a request:
 3. NO_NEXT if no NEXT register is FREE.
 
 Otherwise the window goes PENDING, a FREE NEXT register is taken and ACQ goes
-to the home. The home either grants at once (the lock was free), or queues
-the request behind the current tail, or answers NACK when the lock's set has
-no free way. A NACK is retried by the tile after at least NACK_BACKOFF
-cycles, as often as needed, with the window PENDING throughout. When the grant arrives
+to the home. The home either grants at once (the lock was free), or queues the
+request behind the current tail, or answers NACK when the lock's set has no
+free way. A NACK is retried by the tile after at least NACK_BACKOFF cycles, as
+often as needed, with the window PENDING throughout. When the grant arrives
 the window becomes HOLDING with code OK, hold 1 and the grant's poison bit.
 
 A tile can acquire the same lock again while its own last release of it is
@@ -545,10 +543,11 @@ network's 2(h + 1) cycles each way, to the count at the home slice. The
 recovery steps that run before a reset tile injects its PURGE are not
 counted. When a PURGE starts passes in several domains, they run lowest
 domain first, and a pass ahead of the waiter's own adds 4 cycles, or 5 plus
-the items it visits when it visits any. The range home's share is measured
-by the unit test range_wake_latency (``make test``), which fails past it. The
-other terms are derived from the budgets of the other units and have not been
-measured together.
+the items it visits when it visits any. The count at the range home is
+measured by range_wake_latency, range_purge_wake and range_purge_wake_2
+(``make test``), which fail past it. The other terms come from the budgets
+of the other units. The top-level tests check the figure at the ports only
+loosely, as the README notes under known issues.
 
 The four-core scenario of "C-Lock: Energy- and Performance-Efficient Data
 Synchronization for Multicore Embedded System" (Section 3.5 and its scenario
@@ -644,6 +643,12 @@ Everything else that can meet on one object has the outcome below.
      - Order free. If the AMO is first, the WAIT compares with its new value. If the WAIT is first, it is recorded and the AMO wakes it by its wake mode.
    * - Wake-one with several waiters
      - The oldest waiter whose bytes overlap the written bytes is woken.
+   * - WAITs of several tiles on a home with few free waiter entries
+     - Order free. Entries go to the WAITs in the order the home executes them, and a WAIT that finds none ends with FULL.
+   * - A returned wake-one and WAITs on the same bytes
+     - The returned wake goes to the oldest waiter on those bytes when the WAKE_RETURN reaches the home, which can be a WAIT recorded after the waking AMO.
+   * - RANGE_ADDs of several tiles to a domain with few free entries
+     - Order free. Items take entries in the order the home receives them, and a group that lost an item ends FULL at its RANGE_BEGIN.
    * - RANGE_BEGINs that overlap
      - Order free. The first decided is granted, the other waits, and at most one holds overlapping bytes.
    * - RANGE_BEGIN and a RANGE_END on overlapping bytes
@@ -652,6 +657,18 @@ Everything else that can meet on one object has the outcome below.
      - Granted oldest first among compatible groups, subject to the capacity rules above.
    * - Arrivals at one barrier
      - Order free. The last arrival releases all.
+   * - Arrivals at one barrier with different member counts
+     - Order free. The first arrival of the episode fixes m, and an arrival whose m differs from it ends with MISUSE.
+   * - Tile reset of a member and the last arrival of an episode
+     - Order free. If the PURGE is first, the episode needs one more arrival. Otherwise the episode is released and the reset tile's release is dropped.
+   * - A STATUS or WAIT read and a launch on one window, the read issued before the launch's B
+     - Order free. The read shows the window before or after the launch.
+   * - ECC_CTRL arm and an operation in flight on ECC_ADDR
+     - Order free. The injection goes to the first write of the word that the home executes after the arm reaches it.
+   * - ERRLOG_POP and a record arriving at a full log
+     - If both occur in one cycle, the pop takes effect first and the record is kept.
+   * - A release and the end of its lease
+     - Order free. A LOCK_REL or RANGE_END accepted between L and L + L/16 + 24 cycles after the window first read HOLDING can come before or after the expiry, so the LeaseExpired record is logged at most once and possibly not at all.
    * - Completion and interrupt on a held WAIT read
      - The completion wins if both occur in one cycle.
    * - Doorbell and IRQ_STATUS clear
@@ -674,13 +691,13 @@ Narrow transfers (AxSIZE below 3) and partial strobes are legal. The register
 is selected by address bits [11:3]. A read returns the whole 64-bit register
 on the data bus, and the core takes its lanes. A write uses the WSTRB bits
 that lie inside the beat's byte lanes, given by the beat address and AxSIZE,
-and ignores the others. On ARG0, ARG1, IRQ_STATUS and IRQ_ENABLE only the strobed bytes are written.
-On a launch register the unstrobed bytes read as zero, and every beat with
-any strobe set launches, while a beat with no strobe is ignored and answers
-OKAY. Note that a launch register written as two 32-bit beats launches twice,
-each time with the other half zero, so a launch with fields above bit 31 (a
-lock address above 4 GiB, an AMO, a 64-bit WAIT_ADDR, a RANGE_ADD) must be
-written as one 64-bit beat.
+and ignores the others. On ARG0, ARG1, IRQ_STATUS and IRQ_ENABLE only the
+strobed bytes are written. On a launch register the unstrobed bytes read as
+zero, and every beat with any strobe set launches, while a beat with no strobe
+is ignored and answers OKAY. Note that a launch register written as two 32-bit
+beats launches twice, each time with the other half zero, so a launch with
+fields above bit 31 (a lock address above 4 GiB, an AMO, a 64-bit WAIT_ADDR, a
+RANGE_ADD) must be written as one 64-bit beat.
 
 Reads of launch registers and of reserved offsets, and writes to STATUS,
 RESULT, WAIT, TILE_INFO and reserved offsets, answer SLVERR, return zero data
@@ -756,15 +773,15 @@ rst_ni alone
 
 rst_ni resets the whole subsystem, every tile and slice and the APB block.
 While it is low, and until its synchronized copy has ended, every AXI READY
-and VALID output, PREADY, wait_req_o, wake_o and irq_o are low. Afterwards every
-register reads its reset value (zero for ARG0 and ARG1), every window is IDLE
-and no lock, range, waiter or barrier exists. The lock tables are then cleared by a 128-cycle
-sweep, and the sync memories are zeroed. An access presented in the first
-cycle after rst_ni rises waits for READY and then completes normally, and a
-request it launches waits at the home until the clearing ends. INIT_STATUS
-shows when each clearing has ended. The AXI ports keep every READY low for
-two cycles more, while the tile reset synchronizers take up the level of
-tile_rst_ni.
+and VALID output, PREADY, wait_req_o, wake_o and irq_o are low. Afterwards
+every register reads its reset value (zero for ARG0 and ARG1), every window is
+IDLE and no lock, range, waiter or barrier exists. The lock tables are then
+cleared by a 128-cycle sweep, and the sync memories are zeroed. An access
+presented in the first cycle after rst_ni rises waits for READY and then
+completes normally, and a request it launches waits at the home until the
+clearing ends. INIT_STATUS shows when each clearing has ended. The AXI ports
+keep every READY low for two cycles more, while the tile reset synchronizers
+take up the level of tile_rst_ni.
 
 tile_rst_ni alone
 -----------------
@@ -870,9 +887,9 @@ offset   name            access  reset        contents
 
 BUILD reads 0x00024410 in the small build and 0x00088840 in the large build.
 INIT_STATUS bit 0 rises once every slice has finished its lock-table sweep.
-Bit 1 rises once every sync memory is zeroed. A DOORBELL write naming a tile at or beyond the tile
-count has no effect, and so does an ERR_TARGET at or beyond it, which leaves
-every error bit low.
+Bit 1 rises once every sync memory is zeroed. A DOORBELL write naming a tile
+at or beyond the tile count has no effect, and so does an ERR_TARGET at or
+beyond it, which leaves every error bit low.
 
 ECC injection is armed by writing ECC_CTRL with bit 31 set. The next write of
 the sync word at ECC_ADDR stores the data XOR the two data masks and the
@@ -900,8 +917,8 @@ all.
 The error log holds up to 16 records in arrival order. A record that arrives
 while the log is full is dropped and counted in ERRLOG_STATUS[15:8], which
 saturates at 255. A record that a slice drops because its own error queue is
-full is counted there as well. Reading DATA0 and DATA1 of an empty log returns zero, and
-a pop of an empty log has no effect. A record is 53 bits:
+full is counted there as well. Reading DATA0 and DATA1 of an empty log returns
+zero, and a pop of an empty log has no effect. A record is 53 bits:
 
 =======  ======  ===================================================
 bits     field   meaning
@@ -930,6 +947,8 @@ offset  name            counts
 +0x20   WAIT_MAX        largest wait in cycles
 ======  ==============  ======================================================
 
+Offsets +0x24 to +0x3C of a slice's counters answer PSLVERR.
+
 WAIT_SUM is one 64-bit counter that saturates as a whole, and WAIT_MAX
 is the largest single wait. A read of WAIT_SUM_LO also stores the high half
 of the same sum, and WAIT_SUM_HI of that slice returns the stored half until
@@ -950,14 +969,13 @@ that owns the object:
   group granted at once, refused or purged is not counted.
 * A wait on an address that was recorded counts the cycles from its record
   to its wake, measured at the home. A WAIT answered at once, with FULL, or
-  purged is not counted. Offsets +0x24 to +0x3C answer PSLVERR.
+  purged is not counted.
 
 Targets
 =======
 
-The targets are the customer's. h is the hop count defined above. No figure
-has been measured yet. The tests that will measure each are named in the
-Camiguin-SYNC verification plan.
+The targets are the customer's, and h is the hop count defined above. The
+README gives the measured figures and the tests that measure them.
 
 .. list-table::
    :header-rows: 1

@@ -49,12 +49,12 @@ Tile node
 ``cmg_tile_agent`` joins ``cmg_axi_sub``, ``cmg_gate_ctl`` and
 ``cmg_agent_core``. The front end converts AXI bursts into single-beat
 register accesses on an internal register bus and keeps at most one read
-outstanding toward the core. The core (split into window, NEXT register,
-message and queue submodules) decodes each access, checks launches, builds
-request flits and takes forwards and responses from the NI. The NI must never
-stall a forward or response at the tile, so every message the tile can
-receive has a window or NEXT register waiting for it, and any message it
-sends in reply is generated later from that register.
+outstanding toward the core. The core (split into ``cmg_agent_window``,
+``cmg_agent_next``, ``cmg_agent_msg`` and ``cmg_recovery``) decodes each
+access, checks launches, builds request flits and takes forwards and responses
+from the NI. The NI must never stall a forward or response at the tile, so
+every message the tile can receive has a window or NEXT register waiting for
+it, and any message it sends in reply is generated later from that register.
 
 =================  ========  ==========================================================
 signal             dir       meaning
@@ -111,12 +111,6 @@ result, which reaches the register block one cycle after the unit event.
 Error records from the slices reach ``cmg_recovery_log`` through a
 registered round-robin funnel, which drops a record when the log is full and
 counts the drop.
-
-``syn/run_synth.sh cmg_slice_dispatch`` gives 10,465 cells with a worst setup
-slack of +243.8 ps, on the combinational path from the message type of
-``req_i`` to ``req_ready_o``, and +1,827.4 ps between registers.
-``syn/run_synth.sh cmg_slice_events`` gives 420 cells with a worst setup
-slack of +1,320.9 ps, from the event register to ``event_o``.
 
 Network
 =======
@@ -233,7 +227,9 @@ Router and NI
 The router has five ports (0 local, 1 north toward y - 1, 2 east toward
 x + 1, 3 south toward y + 1, 4 west toward x - 1). Each input port computes
 the output port of an arriving flit ahead of the buffer write, correcting x
-first and then y, and keeps one FIFO per class. A buffer head requests its
+first and then y, and keeps one FIFO (``cmg_fifo``) per class. Each input
+is a ``cmg_noc_input`` and each output a ``cmg_noc_output``, and both use the
+arbiter ``cmg_noc_rr_arb``. A buffer head requests its
 output only while that output holds a credit for its class. A round-robin
 arbiter per input picks one class among the heads that request, and a
 round-robin arbiter per output picks one input, so the allocator is
@@ -250,8 +246,8 @@ class at injection. Forwards and responses are handed to the agent on
 arrival, and requests to the slice, which may backpressure. A request that
 reaches a node without a slice is dropped and its credit returned.
 
-The zero-load figure at the endpoints is exact: a flit whose injection
-handshake completes in cycle c is presented at the destination endpoint in
+At zero load a flit whose injection handshake completes in cycle c is
+presented at the destination endpoint in
 cycle c + 2(h + 1), and in cycle c + 2 when source and destination share a
 node.
 
@@ -290,8 +286,9 @@ that holds a credit therefore waits at most 14 grants of its output at the
 local output, 13 at the north and south outputs and 11 at the east and west
 outputs. The bound counts a period in which the flit stays at the head with a
 credit. If a flit of the same class from another input takes the last
-credit, a new period starts. The noc_small_arbitration and
-noc_large_arbitration tests measure the worst wait against these bounds.
+credit, a new period starts. The tests noc_small_arbitration_1,
+noc_small_arbitration_2 and noc_large_arbitration_1 measure the worst wait
+against these bounds.
 
 Latency budgets
 ===============
@@ -330,9 +327,9 @@ tile agent, GRANT ejection in cycle g to wake_o rising             g + 2
 total                                                              2h + 6
 =================================================================  ===============
 
-The handoff budget leaves 4 cycles to the target. Neither figure has been
-measured yet. The top-level tests top_acquire_latency and
-top_handoff_latency measure them.
+The handoff budget leaves 4 cycles to the target. The top-level tests
+top_acquire_latency and top_handoff_latency measure both figures at the
+ports.
 
 Queue-lock protocol
 ===================
@@ -434,9 +431,9 @@ checks.
 Lock home pipeline
 ------------------
 
-The lock table has ``lock_sets`` sets of ``lock_ways`` ways (256 x 4 in
-both shipped builds, 16 x 2 at the reduced preset), indexed by the set hash
-of the interface specification, and holds the full lock word as its tag. It is read
+The lock table has ``lock_sets`` sets of ``lock_ways`` ways (256 x 4 in both
+shipped builds, 16 x 2 at the reduced preset), indexed by the set hash of the
+interface specification, and holds the full lock word as its tag. It is read
 and written in one pipeline at one request per cycle:
 
 =====  =====================================================================
@@ -459,16 +456,8 @@ only after every earlier answer of the home.
 
 After rst_ni a sweep clears the table, writing one row in every bank per
 cycle, which takes the smaller of the set count and 128 cycles (128 in the
-shipped builds, 16 at the reduced preset). The slice holds queue-lock requests in its input queue
-until the sweep ends, which INIT_STATUS bit 0 reports.
-
-``syn/run_synth.sh cmg_qlock_home`` gives 8,231 cells and 8 macros at the
-small-build parameters, with a worst setup slack of +967.9 ps (from the
-forward queue to ``fwd_o``) and +1,247.8 ps between registers. At the reduced
-preset (``SYNTH_PRESET=CmgCfgReduced``) the table is in flops, which gives
-15,806 cells, no macros and a worst setup slack of +912.0 ps (from ``req_i``
-through the set hash into the table read register) and +1,358.6 ps between
-registers. The worst hold slack is +3.5 ps and +3.2 ps, on output ports.
+shipped builds, 16 at the reduced preset). The slice holds queue-lock requests
+in its input queue until the sweep ends, which INIT_STATUS bit 0 reports.
 
 Home units
 ==========
@@ -579,16 +568,16 @@ AMO unit and waiter
 The AMO unit passes one ``cmg_wait_op_t`` per cycle at most to the waiter,
 in pipeline order, with no backpressure:
 
-* ``WaitOpRecord`` for a WAIT whose word equals the expected value. The
-  waiter records it, or answers WAIT_RSP with FULL when no entry is free.
+* ``WaitOpRecord`` for a WAIT whose word equals the expected value. The waiter
+  records it, or answers WAIT_RSP with FULL when no entry is free.
 * ``WaitOpWake`` for an AMO that changed the value and has wake mode ONE or
-  ALL, and for a WAKE_RETURN (mode ONE, with ``returned`` set). ``sync_addr`` and ``size64`` are
-  those of the AMO, so the bytes written are the word for 64 bits and the
-  half selected by address bit 2 for 32 bits.
-* ``WaitOpPurge`` for a PURGE of ``tile``. The waiter drops every entry of
-  the tile, including from the middle of a list. Answers to the tile that
-  were already woken are still sent, before ``purge_done_o``, because the
-  tile returns a wake-one as WAKE_RETURN and the next waiter must get it.
+  ALL, and for a WAKE_RETURN (mode ONE, with ``returned`` set). ``sync_addr``
+  and ``size64`` are those of the AMO, so the bytes written are the word for
+  64 bits and the half selected by address bit 2 for 32 bits.
+* ``WaitOpPurge`` for a PURGE of ``tile``. The waiter drops every entry of the
+  tile, including from the middle of a list. Answers to the tile that were
+  already woken are still sent, before ``purge_done_o``, because the tile
+  returns a wake-one as WAKE_RETURN and the next waiter must get it.
 
 ``wait_room_i`` is a registered output of the waiter. When it is high in a
 cycle in which the AMO unit accepts a request, the waiter must be able to
@@ -611,22 +600,34 @@ waiter tells from an AMO's wake by the ``returned`` bit.
 Slice ports
 -----------
 
-Beyond the ports it had with the queue-lock home alone, ``cmg_slice`` has:
+``cmg_slice`` takes the flit types ``req_flit_t``, ``fwd_flit_t`` and
+``rsp_flit_t`` as type parameters and ``Cfg`` as its configuration.
 
-===============  ===  =====  ==============================================
-port             dir  width  meaning
-===============  ===  =====  ==============================================
-mem_init_done_o  out  1      the sync memory has been zeroed (INIT_STATUS[1])
-ecc_used_o       out  1      the armed ECC injection was applied, so the CSR
-                             block clears ECC_CTRL[31]
-err_drop_o       out  2      error records dropped at the slice's own queues
-                             in this cycle, added to ERRLOG_STATUS[15:8]
-===============  ===  =====  ==============================================
+=================================  ======  ===================  ==============================================
+port                               dir     type                 meaning
+=================================  ======  ===================  ==============================================
+clk_i, rst_ni                      in      logic                clock and subsystem reset
+slice_id_i                         in      [SliceIdW-1:0]       slice number (strap)
+node_i                             in      cmg_node_t           node of the slice (strap)
+csr_cfg_i                          in      cmg_csr_cfg_t        register settings, of which the slice uses
+                                                                the ECC injection fields
+req_valid_i, req_ready_o, req_i    in/out  req_flit_t           requests from the NI
+fwd_valid_o, fwd_ready_i, fwd_o    out/in  fwd_flit_t           forwards to the NI
+rsp_valid_o, rsp_ready_i, rsp_o    out/in  rsp_flit_t           responses to the NI
+event_o                            out     cmg_slice_event_t    registered OR of the unit events
+init_done_o                        out     logic                the lock-table sweep has ended (INIT_STATUS[0])
+mem_init_done_o                    out     logic                the sync memory has been zeroed (INIT_STATUS[1])
+ecc_used_o                         out     logic                the armed ECC injection was applied, so the
+                                                                CSR block clears ECC_CTRL[31]
+err_valid_o, err_ready_i, err_o    out/in  cmg_err_rec_t        error records toward the log funnel
+err_drop_o                         out     [1:0]                error records dropped at the slice's own
+                                                                queues in this cycle, added to
+                                                                ERRLOG_STATUS[15:8]
+=================================  ======  ===================  ==============================================
 
-``init_done_o`` stays the lock-table sweep (INIT_STATUS[0]). The slice
-merges the error records of the queue-lock home, the AMO unit and the waiter
-into its error queue round-robin, and a record that meets a full queue is
-dropped and counted through ``err_drop_o``, never held.
+The slice merges the error records of the queue-lock home, the AMO unit and
+the waiter into its error queue round-robin, and a record that meets a full
+queue is dropped and counted through ``err_drop_o``, never held.
 
 Range home
 ==========
@@ -725,12 +726,12 @@ compare 2  reduces the vectors with the entry states of that cycle, collects
            item
 =========  ==================================================================
 
-An item is stored in the lowest free entry as collecting when the open
-count is below range_open_limit, and is otherwise discarded. Items are
-taken only while the stream and compare stages are empty. RANGE_BEGIN gathers the collecting
-entries of its tile and tag. When the count in the request is 0 or differs
-from the number gathered, the group is freed in stage 2 and answered FULL.
-RANGE_END gathers the held entries of its tile and tag and passes the
+An item is stored in the lowest free entry as collecting when the open count
+is below range_open_limit, and is otherwise discarded. Items are taken only
+while the stream and compare stages are empty. RANGE_BEGIN gathers the
+collecting entries of its tile and tag. When the count in the request is 0 or
+differs from the number gathered, the group is freed in stage 2 and answered
+FULL. RANGE_END gathers the held entries of its tile and tag and passes the
 pipeline as one operation behind every group ahead of it.
 
 Stage 2 reads the entry states in the cycle it decides, so a group always
@@ -835,11 +836,11 @@ The AMO unit holds the sync memory of its slice, ``sync_words`` words of 64
 data bits with 8 SECDED check bits each (2,048 in the shipped builds, 256 at
 the reduced preset). The word index is taken from the low bits of the word
 address, and the address bits above it are ignored. The data bits are placed
-in row banks of fakeregfile_128x64 macros, 16 of them at 2,048 words. The check bytes of eight words share one 64-bit
-row of two further macros and are written through the macro write mask. A
-(72,64) Hsiao code protects each word. Its H matrix is built by a function in
-``cmg_amo_pkg``, and ``cmg_secded_enc`` and ``cmg_secded_dec`` are the
-encoder and decoder.
+in row banks of fakeregfile_128x64 macros, 16 of them at 2,048 words. The
+check bytes of eight words share one 64-bit row of two further macros and are
+written through the macro write mask. A (72,64) Hsiao code protects each word.
+Its H matrix is built by a function in ``cmg_amo_pkg``, and ``cmg_secded_enc``
+and ``cmg_secded_dec`` are the encoder and decoder.
 
 After rst_ni a sweep writes zero into one row of every bank per cycle, for
 the smaller of the word count and 128 cycles, and ``init_done_o`` rises when
@@ -858,11 +859,12 @@ s3     encode   compute the check bits and apply the injection masks
 s4     write    write data and check byte
 =====  =======  ==============================================================
 
-WAIT is executed as a LOAD that writes nothing unless a correction is
-pending, and its compare decides between MISMATCH and a record in the
-waiter. WAKE_RETURN and PURGE do not touch the memory. They keep their place
-in the pipeline, so the waiter sees every operation in the order in which the
-memory saw it.
+The execute stage computes the new word, the old value and the changed and
+equal flags in ``cmg_amo_alu``. WAIT is executed as a LOAD that writes nothing
+unless a correction is pending, and its compare decides between MISMATCH and a
+record in the waiter. WAKE_RETURN and PURGE do not touch the memory. They keep
+their place in the pipeline, so the waiter sees every operation in the order
+in which the memory saw it.
 
 Bypass
 ------
@@ -944,8 +946,9 @@ fence       2 x 9  tail of each other list of the word at record time, and valid
 stamp       32     cycle of the record, kept in ``cmg_ram_1r1w``
 ==========  =====  =============================================================
 
-A free entry is chosen one cycle ahead by a priority tree over the entries
-that are neither listed nor pending. A WAIT that finds no free entry answers
+A free entry is chosen one cycle ahead by a priority tree
+(``cmg_waiter_first``) over the entries that are neither listed nor
+pending. A WAIT that finds no free entry answers
 FULL through a queue of 16 entries.
 
 Lists
@@ -987,30 +990,31 @@ cycle.
 Answers
 -------
 
-A woken entry becomes pending. A round-robin pick over the pending entries,
-taking turns with the FULL queue, chooses one answer per cycle into an
-output queue of 4 entries, and the entry is free again once it is picked.
-The answer is a WAIT_RSP with status OK. A wake-one answer has ``wake_one``
-set and carries a ``cmg_wake_info_t`` with the sync address and size of the
-waking operation. A wake-all answer has ``wake_one`` clear. Every answer
-also gives a wait sample in lane ``WaitSrcAddr`` of ``event_o``, the cycles
-from the record to the pick.
+A woken entry becomes pending. In ``cmg_waiter_answer`` a round-robin pick
+over the pending entries, taking turns with the FULL queue, chooses one answer
+per cycle into an output queue of 4 entries, and the entry is free again once
+it is picked. The answer is a WAIT_RSP with status OK. A wake-one answer has
+``wake_one`` set and carries a ``cmg_wake_info_t`` with the sync address and
+size of the waking operation. A wake-all answer has ``wake_one`` clear. Every
+answer also gives a wait sample in lane ``WaitSrcAddr`` of ``event_o``, the
+cycles from the record to the pick.
 
 ``wait_room_o`` is registered. It is high while the input queue and the FULL
 queue can both take ``WaiterSlack`` (8) more operations beyond those already
 queued.
 
-PURGE
------
+Waiter PURGE
+------------
 
 A PURGE stays in the match stage until it is done. Once the select stage is
 empty it takes the set of listed entries of its tile and unlinks one per
-cycle. The predecessor of an entry is found by a one-hot match on the next
-pointers, and head, tail and fences are repaired as described above. Answers
-already pending are not dropped, including those to the purged tile. A
-wake-one among them comes back from the tile as WAKE_RETURN, and dropping
-it here would lose the wake. The PURGE leaves the output queue as a marker
-after every pending answer and every FULL answer queued before it.
+cycle, lowest entry first (a second ``cmg_waiter_first``). The predecessor of
+an entry is found by a one-hot match on the next pointers, and head, tail and
+fences are repaired as described above. Answers already pending are not
+dropped, including those to the purged tile. A wake-one among them comes back
+from the tile as WAKE_RETURN, and dropping it here would lose the wake. The
+PURGE leaves the output queue as a marker after every pending answer and every
+FULL answer queued before it.
 
 WAKE_RETURN
 -----------
@@ -1020,56 +1024,26 @@ sync address and size of the returned wake. It wakes the next overlapping
 waiter exactly as an AMO would. When no waiter is left, the waiter logs an
 ErrWakeDropped record with the returning tile and the sync address.
 
-AMO unit and waiter figures
-===========================
+AMO unit and waiter rates
+=========================
 
-The unit benches in dv/amo and dv/waiter give these rates with the answer
-port always ready:
+With the answer port always ready, the unit benches reach these rates:
 
-==============================================  ===============================
-case                                            result
-==============================================  ===============================
-AMOs on distinct words                          400 accepted in 400 cycles
-AMOs on one word                                400 accepted in 798 cycles
-wake-all of 64 waiters                          64 answers in 64 cycles
-wake-one on 32 distinct words, back to back     32 answers in 32 cycles
-wake-one on one word, 16 back to back           16 answers in 31 cycles
-==============================================  ===============================
+==============================================  ===========================  ===============
+case                                            result                       test
+==============================================  ===========================  ===============
+AMOs on distinct words                          400 accepted in 400 cycles   amo_throughput
+AMOs on one word                                400 accepted in 798 cycles   amo_throughput
+wake-all of 64 waiters                          64 answers in 64 cycles      waiter_rate
+wake-one on 32 distinct words, back to back     32 answers in 32 cycles      waiter_rate
+wake-one on one word, 16 back to back           16 answers in 31 cycles      waiter_rate
+==============================================  ===========================  ===============
 
-Both units were synthesized with the flow of syn/run_synth.sh at a 2,350 ps clock and
-timed after the first floorplan step:
-
-============  =======  ======  ==================  ==================
-unit          cells    macros  worst setup slack   worst hold slack
-============  =======  ======  ==================  ==================
-cmg_amo_unit  14,965   18      +424.6 ps           -5.2 ps
-cmg_waiter    125,187  2       +950.0 ps           +3.5 ps
-============  =======  ======  ==================  ==================
-
-A rerun of the AMO unit at the small-build parameters after its sizes became
-parameters gave the same cells, macros and slacks. At the reduced preset
-(``SYNTH_PRESET=CmgCfgReduced syn/run_synth.sh <unit>``) the figures are:
-
-============  =======  ======  ==================  ==================
-unit          cells    macros  worst setup slack   worst hold slack
-============  =======  ======  ==================  ==================
-cmg_amo_unit  25,067   2       +401.4 ps           +3.5 ps
-cmg_waiter    26,435   0       +900.1 ps           +3.5 ps
-============  =======  ======  ==================  ==================
-
-The AMO unit has more cells at the reduced preset because its 32 check rows
-are in flops. Its worst setup path is again ``wait_room_i`` to
-``req_ready_o``, and between registers it has +1,217.5 ps. The worst setup
-path of the waiter runs from ``wait_op_valid_i`` to the room flag, and
-between registers it has +1,424.4 ps.
-
-The setup figure of the AMO unit is the path from ``wait_room_i`` to
-``req_ready_o``, and the longest register path of the waiter is the purge
-unlink (1,270 ps, 27 levels). The hold failure is the same port-to-port
-path, a single gate timed against the port budgets only. Inside the slice it
-starts at the waiter room flop and is left to hold repair in layout. The
-waiter figure was taken before answers owed to a purged tile were kept,
-a change that only removes gates from the pending clear.
+The worst setup path of the AMO unit alone runs from ``wait_room_i`` to
+``req_ready_o``. The same path, a single gate between two ports, fails hold
+when timed against the port budgets only. Inside the slice it starts at the
+waiter's room flop, and it is left to hold repair in layout. The synthesis
+figures of both units are in the README.
 
 Barrier unit
 ============
@@ -1108,19 +1082,6 @@ reduced       32          128        flops (4,096 bits)
 The unit has the common unit ports and no others. It takes BARRIER and
 PURGE, answers with BARRIER_RSP and raises only the ``barrier`` field of
 ``event_o``.
-
-Measured by ``syn/run_synth.sh cmg_barrier``, the large preset being taken
-with ``VERILOG_TOP_PARAMS="Cfg cmg_pkg::CmgCfgLarge"`` in the environment:
-
-======  =======  ======  ==================
-build   cells    macros  worst setup slack
-======  =======  ======  ==================
-small   20,416   2       +648.4 ps
-large   44,752   8       +537.4 ps
-======  =======  ======  ==================
-
-The worst path of both is from the decide stage register through the
-tag-row hold to ``req_ready_o``.
 
 Arrivals
 --------
@@ -1241,8 +1202,7 @@ releases every HELD NEXT register, marks every WAITING register ABANDONED
 and frees every register in BACKOFF, all in one cycle. It waits until the
 releases have been sent, sends PURGE to slices 0, 1 and so on in turn, and
 enables the port again when every PURGE_DONE has arrived and the tile reset
-has ended. NEXT
-registers, the NI and the router are reset only by rst_ni.
+has ended. NEXT registers, the NI and the router are reset only by rst_ni.
 
 RAMs
 ====
@@ -1316,7 +1276,8 @@ The units cmg_range_home, cmg_waiter, cmg_barrier, cmg_tile_agent,
 cmg_noc_router, cmg_amo_unit, cmg_qlock_home, cmg_csr and cmg_recovery_log
 are synthesized as jobs of their own with the build's preset, ``SYNTH_JOBS``
 at a time (2 unless set). The job of the top holds them as black boxes, so
-it contains the glue, the network interfaces and the slice dispatch. slang
+it contains the glue, the network interfaces, the slice dispatch, the
+response merge, the error funnel and the reset synchronizers. slang
 gives identical instances one body and every module is kept, so each
 distinct module and parameter set is mapped once. Mapping uses the flow's
 ABC area script (``ABC_AREA = 1``), a single pass, because the speed script
@@ -1324,40 +1285,11 @@ had not finished cmg_waiter after 68 minutes. OpenSTA times every job at the
 slow corner with an ideal clock and before placement, with the units of the
 top's job left as black boxes. A path between the glue and a unit is
 therefore timed on the unit's side only, and ``make sta`` (below) times it
-whole. ``syn/synth_summary.py`` prints the
-cells of every module and of the whole and the worst setup slack, and fails
-on a missing report section or a line it cannot parse.
-``syn/run_synth.sh <unit>`` runs the same config on one unit, with small
-modules flattened into their parents, up to the floorplan.
-
-``make synth SYNTH_TOP=cmg_small`` gives these figures (two jobs at a time,
-45 minutes on a shared 8-core machine, most of it in cmg_waiter and
-cmg_range_home):
-
-================  =========  ==========  ==================
-job               instances  cells each  worst setup slack
-================  =========  ==========  ==================
-cmg_range_home    2          284,855     +370.1 ps
-cmg_waiter        2          142,510     +990.1 ps
-cmg_barrier       2          59,587      +935.9 ps
-cmg_tile_agent    16         47,805      +208.6 ps
-cmg_noc_router    16         40,645      +995.2 ps
-cmg_amo_unit      2          15,593      +442.9 ps
-cmg_qlock_home    2          11,146      +954.3 ps
-cmg_csr           1          10,338      +210.2 ps
-cmg_recovery_log  1          10,451      +964.2 ps
-cmg_small glue    1          58,546      +1,252.0 ps
-================  =========  ==========  ==================
-
-The whole small build is 2,521,917 cells, with a worst setup slack of
-+208.6 ps on a 52-level path in cmg_tile_agent from the read pointer of the
-AXI W slot to the NEXT registers. The glue row counts the network
-interfaces, the slice dispatch, the response merge, the error funnel and the
-reset synchronizers.
-
-``make synth SYNTH_TOP=cmg_large`` does not finish. At the large preset
-cmg_recovery_log keeps a 6,784-bit array in flops, and the flow refuses any
-memory past 4,096 bits that is not behind ``cmg_ram_1r1w``.
+whole. ``syn/synth_summary.py`` prints the cells of every module and of the
+whole and the worst setup slack, and fails on a missing report section or a
+line it cannot parse. ``syn/run_synth.sh <unit>`` runs the same config on
+one unit, with small modules flattened into their parents, up to the
+floorplan. The README gives the figures of the last run of each build.
 
 Paths between units
 -------------------
@@ -1382,28 +1314,13 @@ The output gate of the reset synchronizer drives every flop on rst_ni
 which gives it several nanoseconds of delay. Its timing arcs are disabled,
 since the unit jobs see the same reset as an ideal port.
 
-cmg_small whole takes 12 min 31 s and 7.6 GB, close to the script's limit
-of 8 GB (``STA_MEMORY_KB``), and gives the same figures as the nodes below. ``STA_NODES`` keeps the tile agents,
-routers and slices of the nodes listed and leaves the units of the others as
-empty modules with the same ports. The glue, cmg_csr and cmg_recovery_log
-stay whole. ``STA_NODES="4 5" make sta SYNTH_TOP=cmg_small`` times node 4 (a
-tile node) and node 5 (a slice node next to it) in 2 min 31 s and 2.3 GB:
-
-================  ==================  ==================================================
-pass              worst crossing      path
-================  ==================  ==================================================
-port delays       +299.2 ps           wait_ack_i to axi_rsp_o through cmg_tile_agent
-registers only    +583.9 ps           read pointer of the cmg_qlock_home answer queue,
-                                      through the slice's response merge, the NI's
-                                      class arbiter and the merge's ready back to
-                                      the episode queue of cmg_barrier
-================  ==================  ==================================================
-
-The port-delay figure is also the worst path of the nodes timed, and no
-crossing path fails. On the netlists of an earlier run, ``STA_NODES="0 9
-10"``, a corner tile node and the other slice node with its neighbour, gave
-the same figures as nodes 4 and 5. Between registers, the worst crossing
-slack at the ports of each unit is:
+``STA_NODES`` keeps the tile agents, routers and slices of the nodes listed
+and leaves the units of the others as empty modules with the same ports, to
+stay inside the script's memory limit (``STA_MEMORY_KB``, 8 GB by default).
+The glue, cmg_csr and cmg_recovery_log stay whole. The README gives the
+worst crossing paths of cmg_small, timed whole and around nodes 4 and 5.
+Between registers, ``make sta SYNTH_TOP=cmg_small`` gives this worst crossing
+slack at the ports of each unit:
 
 ================  ============  ============
 unit              into          out of
@@ -1437,30 +1354,32 @@ slack, a DRC violation or an unrouted net. Both corners read the same
 fakeregfile liberty, which has one corner only.
 
 An ASAP7 layout of 60,000 cells needs about 18 GB of the 24 GB of a build
-machine, and the detailed route of the whole router (41,062 cells) peaked at
-14.7 GB, so a unit past 40,000 cells goes as its submodules or at the reduced
-preset (``CmgCfgReduced``). The cells are those of ``make synth
-SYNTH_TOP=cmg_small`` at full size:
+machine, and the detailed route of the whole router peaked at 14.7 GB. The
+tile agent, the waiter and the range home, each far past 40,000 cells at
+full size, therefore go as submodules or at the reduced preset
+(``CmgCfgReduced``). The router, just past 40,000 cells, goes whole, because
+a layout of its two halves leaves the paths between them untimed (case 10 of
+the Camiguin-SYNC design review).
 
-================  ===========================================  ===========
-unit              laid out as                                  cells
-================  ===========================================  ===========
-cmg_csr           whole                                        10,316
-cmg_recovery_log  whole                                        10,385
-cmg_noc_ni        whole, without and with a slice              961, 5,068
-cmg_noc_router    whole                                        40,645
-cmg_tile_agent    cmg_axi_sub, cmg_gate_ctl, cmg_recovery,     49,941
+================  ===========================================
+unit              laid out as
+================  ===========================================
+cmg_csr           whole
+cmg_recovery_log  whole
+cmg_noc_ni        whole, without and with a slice
+cmg_noc_router    whole
+cmg_tile_agent    cmg_axi_sub, cmg_gate_ctl, cmg_recovery,
                   cmg_agent_next, cmg_agent_msg and
                   cmg_agent_window
-cmg_slice         cmg_slice_dispatch, cmg_slice_events,        17,552
+cmg_slice         cmg_slice_dispatch, cmg_slice_events,
                   cmg_slice_local, cmg_slice_merge and
                   cmg_slice_errors, without the home units
-cmg_amo_unit      whole                                        15,593
-cmg_qlock_home    whole                                        11,146
-cmg_barrier       whole                                        21,013
-cmg_waiter        reduced preset                               142,510
-cmg_range_home    reduced preset                               290,000
-================  ===========================================  ===========
+cmg_amo_unit      whole
+cmg_qlock_home    whole
+cmg_barrier       whole
+cmg_waiter        reduced preset
+cmg_range_home    reduced preset
+================  ===========================================
 
 cmg_slice and cmg_tile_agent hold only instances, apart from the 23 cells of
 the tile agent's clock-gate control, which cmg_gate_ctl's layout holds. The
@@ -1477,7 +1396,8 @@ placed at a lower utilization to give its pins enough perimeter
 is placed at 30%. At the default 40% the pin placer stops on both.
 
 The port delays count from the clock at a flop of the unit, not from the
-clock root. Counted from the root, cmg_csr's first layout stopped in clock
+clock root. Counted from the root, the first layout of cmg_csr (``make pnr
+PNR_UNIT=cmg_csr``) stopped in clock
 tree synthesis at the flow's buffer limit after 2,172 hold buffers, with a
 worst hold slack of -177.8 ps left on inputs registered directly
 (``event_q``). Counted from a flop, it needed 196 hold buffers.

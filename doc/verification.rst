@@ -2,13 +2,13 @@
 Camiguin-SYNC verification plan
 ===============================
 
-Camiguin-SYNC is verified at three levels: unit testbenches for the units
-whose behaviour is hardest to reach from the ports, a top-level testbench
-that drives the small and large builds through their ports, and Murphi
-models of the queue-lock protocol. Expected values come from one
-transaction-level reference model written from the Camiguin-SYNC interface
-specification, or from an independent implementation, and never from the
-design. Where the model and the RTL disagree, the specification decides
+Camiguin-SYNC is checked at four levels: unit testbenches for the units whose
+behaviour is hardest to reach from the ports, a top-level testbench that
+drives the small and large builds through their ports, SymbiYosys proofs of
+single units, and Murphi models of the queue-lock protocol. Expected values
+come from one transaction-level reference model written from the Camiguin-SYNC
+interface specification, or from an independent implementation, and never from
+the design. Where the model and the RTL disagree, the specification decides
 which one is fixed.
 
 Testbench structure
@@ -46,8 +46,11 @@ the model checks mutual exclusion, exactly one grant per acquire, nothing
 pending at the end and the poison mark on every grant, and it checks the
 grant order only where the specification makes it certain: waiters whose
 ACQs are launched far enough apart at zero load, and the queue that remains
-after a tile leaves it by reset. Lock-table occupancy is not modelled, so
-NACKs and evictions are not predicted at the top level. The model also
+after a tile leaves it by reset. The model keeps the locks of every
+lock-table set that may hold a way. It accepts a NACK only while the set of
+one of the tile's acquires could be full of held or waited-for locks in some
+legal order, and an evicted poisoned lock only after its set could have been
+full with another lock waiting for a way. The model also
 holds, per domain, the held and waiting range groups with their age and the
 capacity block, per slice the sync words and the waiters on each word in
 arrival order, per barrier the arrivals of the running episode, and per
@@ -104,18 +107,18 @@ NACKed and retried.
 The network latency tests (noc_small_latency, noc_large_latency) send one
 response for every ordered pair of agents, a node to itself included, a
 request from every agent to every slice, and a forward and a response from
-every slice to every agent. That is 352 flits on the 4x4 mesh and 5,632 on the 8x8
-mesh. Flits whose XY paths share no router input port, output port or link
+every slice to every agent. That is 352 flits on the 4x4 mesh and 5,632 on the
+8x8 mesh. Flits whose XY paths share no router input port, output port or link
 cannot meet, so the bench packs the flits greedily, longest path first, into
 rounds of disjoint paths. It computes every path from the XY rule itself and
 checks each round for disjointness before sending it. A round is sent only
-when the mesh is idle, with every buffer empty and every credit returned,
-and every flit in it must arrive exactly 2(h + 1) cycles after its injection
+when the mesh is idle, with every buffer empty and every credit returned, and
+every flit in it must arrive exactly 2(h + 1) cycles after its injection
 handshake. The test fails on any flit that is late, early or never measured.
 Each test prints its round count, which is 50 rounds (505 cycles) on the 4x4
 mesh and 254 rounds (4,581 cycles) on the 8x8 mesh in make test.
 
-The following tests cover the range home's PURGE pass, the barrier's tag RAM
+The following tests check the range home's PURGE pass, the barrier's tag RAM
 (later cases 7 and 9 of the design review), the reset value of ARG0 and ARG1,
 the launches that a window refuses, and the reads of WAIT_SUM, WAIT_MAX and the
 waiter table at their limits:
@@ -240,6 +243,14 @@ Top-level tests
      - rst_ni in mid-traffic, then an access in the first cycle after it.
    * - top_random_init
      - Start from random state and check that no ACQ is NACKed on an empty table after the sweep.
+   * - top_random_locks_reduced
+     - Random acquires and releases on the reduced build's 16 sets of 2 ways, until at least 1,000 ACQs have been NACKed and retried, with every NACK and eviction checked against the model's sets.
+   * - top_murphi_fwd_to_abandoned, top_murphi_nack_to_abandoned, top_murphi_backoff_reset
+     - Tile reset of a waiting register under both policies, of one whose ACQ is NACKed and of one in backoff, each followed by eight acquires that must all complete.
+   * - top_murphi_release_before_fwd, top_murphi_reuse_in_order
+     - A release that reaches the home before the FWD to the releaser, and a register reused for the same lock while its REL is in flight, with the later waiters checked to stay waiting.
+   * - top_murphi_pipe_merge_stage1, top_murphi_pipe_merge_stage2, top_murphi_sweep_end
+     - ACQs of one lock from two or three tiles one hop from the home, launched 0 to 6 cycles apart so that they meet in each stage of the home pipeline, and ACQs launched in the first cycle after rst_ni from random table contents, which must be granted after the sweep and not NACKed.
    * - top_tile_reset_holding
      - Tile reset while holding locks, under both recovery policies, then an access in the first cycle after it.
    * - top_tile_reset_queued
@@ -264,7 +275,7 @@ Top-level tests
      - Random groups of 1 to 8 items on few domains with nesting and mixed sizes, with backpressure.
    * - top_range_tile_reset, top_range_rst_mid_traffic
      - Tile reset of a range holder and of a range waiter, and rst_ni, in mid-traffic.
-   * - top_barrier_all, top_barrier_all_large, top_barrier_episodes, top_barrier_misuse, top_barrier_next_during_release(_large)
+   * - top_barrier_all, top_barrier_all_large, top_barrier_episodes, top_barrier_misuse, top_barrier_next_during_release, top_barrier_next_during_release_large
      - All 16 and all 64 tiles, m = 1, back-to-back episodes, MISUSE, and a tile arriving for the next episode while releases are still sent.
    * - top_amo_random_few, top_amo_random_many, top_amo_random_large
      - Random AMOs of every opcode, both sizes and mixed wake modes to few and to many words, checked against the home's serial order.
@@ -282,11 +293,6 @@ Top-level tests
      - Mixed random traffic of every operation with backpressure and gated cores, and each reset alone in it.
    * - top_counters_all, top_counters_wait_sum
      - Every per-slice counter against the model after mixed traffic, and WAIT_SUM read under traffic.
-
-Unit tests named in the design review are noc_small_random_1, noc_small_latency,
-noc_small_stream, noc_small_arbitration_1, front_random_1,
-front_gate_completion, agent_core_fwd_orders, qlock_random,
-qlock_sweep and header_check.
 
 Cover points
 ============
@@ -311,8 +317,7 @@ The following must each be reached at least once by make test:
   cycle after each reset,
 * a credit counter at zero for each class, and all five inputs of one
   router output contending,
-* the error log full with a record dropped, and every counter saturated.
-
+* the error log full with a record dropped, and every counter saturated,
 * range nesting, the capacity block set and cleared, FULL on arrival and in
   a wake pass, every AMO kind on both sizes with every wake mode, the ECC
   bypass, the waiter table full, and a barrier with one member.
@@ -339,7 +344,7 @@ Harnesses build their requests from a few free fields and constants, so that
 the unused bits of every register fold away, and they restrict addresses to a
 few values where noted. Units with a clearing sweep are started in the state
 the sweep leaves (pipeline and queues empty, memory zero), because the sweep
-is longer than any useful bound. The sweep itself is covered by simulation
+is longer than any useful bound. The sweep itself is checked in simulation
 only (qlock_sweep, amo_sweep and the random-init top-level tests). Where a
 harness replaces ``cmg_ram_1r1w`` by ``dv/formal/cmg_ram_1r1w_row0.sv``, the
 stand-in stores row 0 alone and asserts that every read addresses row 0.
@@ -462,9 +467,9 @@ A flit written into a class buffer leaves it once and in order
 unchanged on that output's link one cycle later (noc_switch), so no flit is
 lost, duplicated or reordered within a class between one input and one
 output. The arbitration bound of the microarchitecture manual follows from
-noc_arbiter: at most two turns of other classes come first, each lasts at most
-5 cycles because the output of that class serves at most 4 other inputs before
-it, and the flit's own output then serves at most k - 1 others. Both
+noc_arbiter. At most two turns of other classes come first, each lasts at
+most 5 cycles because the output of that class serves at most 4 other inputs
+before it, and the flit's own output then serves at most k - 1 others. Both
 whole-router properties run as concurrent SVA on every router of the noc
 benches (``cmg_noc_router_props``), with the bound counted in grants of the
 head's output as the manual states it.
@@ -473,27 +478,27 @@ The barrier_release harness resets the unit in its first cycle, since the
 unit has no clearing sweep. A release is attributed to the chosen barrier by
 the episode that the release engine sends it from, because the answer flit
 does not name the barrier. A tile may arrive again from another window while
-its earlier release still waits, so the releases owed to one pair are not
-limited to one; they are limited to the queue depth plus two. The tag RAM
+its earlier release still waits, so the releases owed to one pair are
+limited to the queue depth plus two rather than to one. The tag RAM
 drops out of the proof, because no property reads the answer's tag. The
 unit's own assertions state the same accounting as concurrent SVA for every
 barrier and tile in the barrier bench, so no bind module was added.
 
-The waiter harnesses reset the unit in their first cycle and shrink the
-table of ``CmgCfgReduced`` to 4 entries, because both inductions at 8
-entries ran for seven minutes without a result. With 4 entries the table
-fills, so FULL answers are part of the proof. The harness assumes that a
-window sends no second WAIT while its first is owed, and that the sender
-offers an operation only while the waiter shows room, without the slack the
-interface allows. Both are legal uses of the interface. The induction invariants state that the
-WAIT owed to the chosen window sits in exactly one place (the input queue, the
+The waiter harnesses reset the unit in their first cycle and shrink the table
+of ``CmgCfgReduced`` to 4 entries, because both inductions at 8 entries ran
+for seven minutes without a result. With 4 entries the table fills, so FULL
+answers are part of the proof. The harness assumes that a window sends no
+second WAIT while its first is owed, and that the sender offers an operation
+only while the waiter shows room, without the slack the interface allows. Both
+are legal uses of the interface. The induction invariants state that the WAIT
+owed to the chosen window sits in exactly one place (the input queue, the
 match stage, a listed or pending entry, the FULL queue, the answer register or
-the output queue), the fill levels of the three queues against the room
-shown, the flags and links of the entry lists (one head, one tail and one
-predecessor per entry, successors in the same list), and the select stage's
-copy of the heads of its word. waiter_wake_order adds a record-order matrix
-kept by the harness and states that every list runs oldest first and that
-every valid fence points at the youngest older entry of the other list.
+the output queue), the fill levels of the three queues against the room shown,
+the flags and links of the entry lists (one head, one tail and one predecessor
+per entry, successors in the same list), and the select stage's copy of the
+heads of its word. waiter_wake_order adds a record-order matrix kept by the
+harness and states that every list runs oldest first and that every valid
+fence points at the youngest older entry of the other list.
 
 cmg_waiter_props runs in the waiter and waiter_reduced builds. It follows
 every entry from its record to its answer or its withdrawal, checks that an
@@ -567,7 +572,7 @@ by make formal.
 The pass and the capacity block are therefore checked in simulation only.
 The bind module ``cmg_range_home_props`` states the three properties as
 concurrent SVA on every domain and is compiled into both builds of the range
-bench, whose 26 tests pass with it. On a copy of the unit whose fit test
+bench, so every range test checks them. On a copy of the unit whose fit test
 ignores the capacity block, its oldest-first assertion failed in
 range_random_stall at the reduced preset. The oldest-first property does not
 cover the FULL row of the capacity block. When a compatible group is
@@ -575,8 +580,8 @@ answered FULL for lack of room, no group is left waiting, so a younger group
 granted later in the same pass is not flagged. The bench's model of held and
 waiting groups predicts every answer, and that case with it.
 
-The following properties of the plan are not proved, or are proved only up
-to the bounds above. Simulation covers them:
+The following properties are not proved, or are proved only up to the bounds
+above, and are checked in simulation only, in the places named:
 
 * cmg_waiter: every recorded WAIT answered at least once, a liveness
   property that the invariants do not give (waiter bench, top_wait_wake).
@@ -605,8 +610,8 @@ and 90% of the branches of ``rtl/`` as a whole.
 The report fails on any of the following, unless the name given is listed in
 ``dv/known_issues.lst`` with a reason:
 
-* a test of the lists without its coverage file (the test's name; a failing
-  test stops with ``$fatal`` and writes none),
+* a test of the lists without its coverage file (the test's name), because a
+  failing test stops with ``$fatal`` and writes none,
 * a total below its target (``coverage_lines`` or ``coverage_branches``),
 * a cover point that was never hit (its name as printed).
 
@@ -752,26 +757,26 @@ acquires, three AMOs and one barrier episode. The netlist flattens each
 unpacked port array with element 0 in the highest bits, and the bench and
 ``cmg_small_flat.sv`` follow that order.
 
-The whole netlist of cmg_small needs about 27 GB in Icarus, so node mode
-keeps gates where the test traffic runs. These instances take the netlists of
-make synth: the tile agent and the router of node 9, and the router and the
-five home units (lock, range, AMO, waiter and barrier) of the slice on node 5.
-The top's own netlist holds the glue that synthesis did not black-box, so
-every NI, the glue of both slices, the reset synchronizers and the flops of
-cmg_top are gates too. Every other unit instance (the remaining 15 tile agents and 14 routers, the
-home units of the slice on node 10, the register block and the error log) is
-the unit's RTL as Yosys elaborates it: read_slang with the build's preset,
-proc, flatten and bwmuxmap, written out without techmap and renamed
-``<unit>_rtl``. That form is the RTL elaborated by Yosys, not gates, and it
-carries no assertions. ``node_netlist.py`` binds each unit instance, copies a
-module that holds both forms, and fails unless each gate instance holds ASAP7
-cells and no word-level one does. It prints the binding with the cell count
-per instance. Icarus is stopped at 10 GB and after four hours in this mode
-(``GATE_MEMORY_KB`` and ``GATE_SECONDS``). Its compiler runs without the
-nodangle pass here, because that pass unlinks every merged clock event of the
-word-level units by walking the clock net, so its time grows with the product
-of those events and the flops in gates. The pass only deletes unused nets and
-merges events, and leaving it out costs memory.
+The whole netlist of cmg_small needs about 27 GB in Icarus, so node mode keeps
+gates where the test traffic runs. These instances take the netlists of make
+synth: the tile agent and the router of node 9, and the router and the five
+home units (lock, range, AMO, waiter and barrier) of the slice on node 5. The
+top's own netlist holds the glue that synthesis did not black-box, so every
+NI, the glue of both slices, the reset synchronizers and the flops of cmg_top
+are gates too. Every other unit instance (the remaining 15 tile agents and 14
+routers, the home units of the slice on node 10, the register block and the
+error log) is the unit's RTL as Yosys elaborates it: read_slang with the
+build's preset, proc, flatten and bwmuxmap, written out without techmap and
+renamed ``<unit>_rtl``. That form is the RTL elaborated by Yosys, not gates,
+and it carries no assertions. ``node_netlist.py`` binds each unit instance,
+copies a module that holds both forms, and fails unless each gate instance
+holds ASAP7 cells and no word-level one does. It prints the binding with the
+cell count per instance. Icarus is stopped at 10 GB and after four hours in
+this mode (``GATE_MEMORY_KB`` and ``GATE_SECONDS``). Its compiler runs without
+the nodangle pass here, because that pass unlinks every merged clock event of
+the word-level units by walking the clock net, so its time grows with the
+product of those events and the flops in gates. The pass only deletes unused
+nets and merges events, and leaving it out costs memory.
 
 The README lists the result, wall time and memory of each mode that has run.
 
@@ -787,7 +792,7 @@ make test      builds every line of every ``dv/*/builds.lst`` and runs every
 make run-tests the tests of make test on the builds that an earlier make
                build left
 make coverage  merges the coverage files left by the last make test and
-               reports the figures below; it runs no test
+               reports the coverage figures, and runs no test
 make model     the Murphi models above, outside CI
 make lint      Verilator ``-Wall`` with the waivers of ``rtl/lint.vlt``, and
                slang, on cmg_small and cmg_large
@@ -842,9 +847,6 @@ Status
 ======
 
 Every area above has its bench, and the top-level bench runs every
-operation on both builds. The figures measured so far, the mutant results
-and the tests that fail are listed with their reasons in the README, under
-measured results and known issues. Coverage has been measured over part of
-the suite only, as the README says under measured results, so the reach of
-the whole suite against the 90% targets and the cover points is not yet
-known.
+operation on both builds. The README gives the measured figures, the
+coverage of the whole suite, the mutant results, and the known issues with
+their reasons.

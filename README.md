@@ -307,7 +307,7 @@ failing CI.
 | range home proofs | bounded | range_overlap, range_group and range_order are bounded at 16, 14 and 15 cycles, which reach a two-item grant and a refused overlap but neither a wake pass nor the capacity block. The range bench checks these with the same properties as concurrent SVA and with its own model, and the top-level tests with the reference model |
 | waiter proofs | smaller table | waiter_answer and waiter_wake_order close by k-induction on a 4-entry table. At 8 and 32 entries they did not finish in seven minutes. The concurrent SVA of the same properties runs at full size in the waiter bench. Every recorded WAIT answered at least once (a liveness property) is not proved |
 | M29 | waived mutant | the extra loop pass reads an out-of-range bank entry, which Verilator returns as the in-range one, so no simulation can kill it, and eqy cannot prove it through the X. The reason is in `dv/mutants/waivers.tsv` |
-| mutant split | rule not met | 14 of the 30 rows are in control logic and 16 in data paths, one short of half, because the shares of the later draws were set from a miscount of the earlier ones. Draws only add rows, so the split stays |
+| mutant split | rule not met | 14 of the 30 rows are in control logic and 16 in data paths, one short of half, because the draws of dv/mutants/draws.sh asked for 14 control lines in all. Draws only add rows and the table holds 30, so the split stays |
 | CI CPU time | missed target at the first attempt | 9,583 s (160 minutes) of CPU in the last rehearsal, against the 150 minutes that leave a machine with 2 cores a margin inside the 120-minute limit, down from 184 minutes. On 2 cores the run would need at least 80 minutes, and the estimate with its longest runs is 90 to 100. The wall time, 35 minutes on 8 cores, meets the 45-minute target but not the 30-minute aim. The top_large build (1,323 s of CPU for 405 MB of C++) and the mutant copies' builds are the largest parts left |
 | top-level test builds | CI time | Verilator 5.052 writes every scheduled function once per instance, so the C++ of top_small is 136 MB, of which the tile agents take 34 MB and the slices 27 MB. Its hierarchical mode stops with an internal error on the type parameters. The top-level builds now compile in 4 jobs, which cut the peak memory of top_small from 3.06 to 1.82 GB |
 | model_read_racing_launch | model weakness | a STATUS or WAIT read presented beside a launch on the same window, before its B, can show the window before or after the launch. The reference model ignores a value that fits only the earlier state, but takes a value that fits both the earlier state and an outcome of the launch as the launch's outcome, which can over-constrain the serial order check of the word. Found by reading the model, and no run has shown it |

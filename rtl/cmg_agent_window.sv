@@ -601,8 +601,12 @@ module cmg_agent_window
   end
 
   // result registers
-  always_ff @(posedge clk_i) begin
-    if (rsp_valid_i && rsp_current) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned w = 0; w < NumWindows; w++) begin
+        result_q[w] <= '0;
+      end
+    end else if (rsp_valid_i && rsp_current) begin
       result_q[rsp_window] <= rsp_payload.data;
     end
   end

@@ -1060,7 +1060,8 @@ task automatic test_reset_over_rst();
 endtask
 
 // ARG0 and ARG1 read zero after rst_ni and after a tile reset, read in the first cycle the port
-// accepts, and a RANGE_ADD launched without an ARG0 write has size zero
+// accepts, RESULT reads zero after rst_ni, and a RANGE_ADD launched without an ARG0 write has
+// size zero
 task automatic test_arg_reset();
   manual_network();
   auto_purge = 1;
@@ -1123,6 +1124,12 @@ task automatic test_arg_reset();
       rd(w, WinArg1, data);
       if (data !== '0) begin
         fail($sformatf("window %0d ARG1 reads %0h after the reset, test expects zero", w, data));
+      end
+      if (round == 0) begin
+        rd(w, WinResult, data);
+        if (data !== '0) begin
+          fail($sformatf("window %0d RESULT reads %0h after rst_ni, test expects zero", w, data));
+        end
       end
     end
 

@@ -577,6 +577,7 @@ module tb_agent;
     unresolved.delete();
     foreach (mwin[i]) begin
       mwin[i] = empty_window();
+      mwin[i].result_known = 1;
     end
     mgen = '0;
     mirq_status = '0;

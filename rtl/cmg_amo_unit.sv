@@ -123,10 +123,10 @@ module cmg_amo_unit #(
   assign init_done_o = init_done_q;
 
   // accept stage
-  logic                         accept;
-  logic                         room_q;
-  op_t                          req_op;
-  cmg_amo_req_t                 req_payload;
+  logic         accept;
+  logic         room_q;
+  op_t          req_op;
+  cmg_amo_req_t req_payload;
 
   assign req_payload = cmg_amo_req_t'(req_i.payload);
 
@@ -168,8 +168,9 @@ module cmg_amo_unit #(
   assign s1_word = s1_q.sync_addr[WordLsb+:SyncWordW];
   assign req_ready_o = !sweep_active_q && room_q && wait_room_i && !hold_valid_q;
   assign accept = req_valid_i && req_ready_o;
-  assign same_word_ahead = accept && is_memory_op(req_op.kind) && s1_memory &&
-      req_op.sync_addr[WordLsb+:SyncWordW] == s1_word;
+  assign same_word_ahead = accept && is_memory_op(
+      req_op.kind
+  ) && s1_memory && req_op.sync_addr[WordLsb+:SyncWordW] == s1_word;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -694,9 +695,11 @@ module cmg_amo_unit #(
       req_i.hdr.mtype == MsgPurge)
   else $error("AMO unit received a foreign request");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept && is_memory_op(req_op.kind) |->
-      cmg_sync_slice(req_op.sync_addr) == slice_id_i && req_op.op <= AmoCas &&
-      req_op.wake != 2'd3 &&
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept && is_memory_op(
+      req_op.kind
+  ) |-> cmg_sync_slice(
+      req_op.sync_addr
+  ) == slice_id_i && req_op.op <= AmoCas && req_op.wake != 2'd3 &&
       (req_op.size64 ? req_op.sync_addr[2:0] == '0 : req_op.sync_addr[1:0] == '0))
   else $error("malformed sync memory request");
 

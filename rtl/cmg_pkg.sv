@@ -381,9 +381,9 @@ package cmg_pkg;
   // the set folds the lock word without its 3 low bits into log2(lock_sets) bits
   function automatic logic [LockSetW-1:0] cmg_lock_set(cmg_cfg_t cfg,
                                                        logic [LockAddrW-1:0] lock_addr);
-    logic [ LockSetW-1:0] fold;
-    logic [LockAddrW-7:0] upper;
-    int unsigned          width;
+    logic        [ LockSetW-1:0] fold;
+    logic        [LockAddrW-7:0] upper;
+    int unsigned                 width;
     width = cmg_clog2(cfg.lock_sets);
     upper = lock_addr[LockAddrW-1:6];
     fold  = '0;

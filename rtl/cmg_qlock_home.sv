@@ -62,13 +62,13 @@ module cmg_qlock_home #(
   } op_e;
 
   typedef struct packed {
-    op_e                 op;
-    logic [TileIdW-1:0]  src;
-    logic [TagW-1:0]     tag;
-    logic [WordW-1:0]    word;
-    logic                poison;
-    logic [StatW-1:0]    wait_cycles;
-    logic [SetW-1:0]     set;
+    op_e                op;
+    logic [TileIdW-1:0] src;
+    logic [TagW-1:0]    tag;
+    logic [WordW-1:0]   word;
+    logic               poison;
+    logic [StatW-1:0]   wait_cycles;
+    logic [SetW-1:0]    set;
   } op_t;
 
   typedef struct packed {
@@ -212,25 +212,25 @@ module cmg_qlock_home #(
   end
 
   // decide stage
-  set_t                    current;
-  logic     [    Ways-1:0] hit;
-  logic     [    Ways-1:0] free;
-  logic     [    Ways-1:0] evictable;
-  logic     [    WayW-1:0] hit_way;
-  logic     [    WayW-1:0] free_way;
-  logic     [    WayW-1:0] evict_way;
-  logic     [    WayW-1:0] alloc_way;
-  logic                    tail_is_src;
-  logic                    table_write;
-  logic                    fwd_push;
-  logic                    rsp_push;
-  logic                    marker_push;
-  logic                    evict;
-  logic                    count_acq;
-  logic                    count_contended;
-  logic                    count_wait;
-  cmg_msg_e                rsp_type;
-  logic                    rsp_poison;
+  set_t                current;
+  logic     [Ways-1:0] hit;
+  logic     [Ways-1:0] free;
+  logic     [Ways-1:0] evictable;
+  logic     [WayW-1:0] hit_way;
+  logic     [WayW-1:0] free_way;
+  logic     [WayW-1:0] evict_way;
+  logic     [WayW-1:0] alloc_way;
+  logic                tail_is_src;
+  logic                table_write;
+  logic                fwd_push;
+  logic                rsp_push;
+  logic                marker_push;
+  logic                evict;
+  logic                count_acq;
+  logic                count_contended;
+  logic                count_wait;
+  cmg_msg_e            rsp_type;
+  logic                rsp_poison;
 
   always_comb begin
     if (s2_from_w1_q) begin

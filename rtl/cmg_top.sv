@@ -68,7 +68,7 @@ module cmg_top #(
   logic                   err_valid     [NumSlices];
   logic                   err_ready     [NumSlices];
   cmg_err_rec_t           err_rec       [NumSlices];
-  logic [1:0]             err_drop      [NumSlices];
+  logic             [1:0] err_drop      [NumSlices];
   logic                   tile_err_valid[ NumTiles];
   logic                   tile_err_ready[ NumTiles];
   cmg_err_rec_t           tile_err_rec  [ NumTiles];

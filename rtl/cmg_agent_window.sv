@@ -230,7 +230,7 @@ module cmg_agent_window
   assign launch_beat = wr_launch && wr_any_strobe && launch_ok;
   assign launch_to_rsp = wr_offset == WinLockRel && next_succ_i[current.next];
   assign wr_stall = launch_beat && ((launch_to_rsp ? !rsp_space_i : !req_space_i) ||
-                                    (wr_offset == WinLockAcq && acq_has_free_i && !acq_can_alloc_i));
+      (wr_offset == WinLockAcq && acq_has_free_i && !acq_can_alloc_i));
 
   // launch outcome
   always_comb begin

@@ -566,7 +566,8 @@ module cmg_barrier #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) purge_done_o |-> purges_open_q > 0)
   else $error("purge_done without a PURGE");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (sent_q & ~head.tiles) == '0 || !head_valid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (sent_q & ~head.tiles) == '0 || !head_valid)
   else $error("engine answered a tile outside its episode");
 `endif
 

@@ -394,7 +394,8 @@ module cmg_csr #(
 
     always_ff @(posedge clk_i) begin
       pair_sum_q <= {1'b0, lane[WaitSrcQlock]} + (StatW + 1)'(lane[WaitSrcRange]);
-      pair_max_q   <= lane[WaitSrcRange] > lane[WaitSrcQlock] ? lane[WaitSrcRange] : lane[WaitSrcQlock];
+      pair_max_q <= lane[WaitSrcRange] > lane[WaitSrcQlock] ? lane[WaitSrcRange] :
+          lane[WaitSrcQlock];
       third_q <= lane[WaitSrcAddr];
       sample_sum_q <= {1'b0, pair_sum_q} + (StatW + 2)'(third_q);
       sample_max_q <= third_q > pair_max_q ? third_q : pair_max_q;

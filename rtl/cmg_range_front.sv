@@ -254,7 +254,8 @@ module cmg_range_front
   end
 
   assign in_take = item_take || group_take || purge_take;
-  assign item_store = item_take && in_q.mtype == MsgRangeItem && in_open_count_i < CountW'(OpenLimit);
+  assign item_store = item_take && in_q.mtype == MsgRangeItem &&
+      in_open_count_i < CountW'(OpenLimit);
 
   assign store_o = item_store;
   assign store_onehot_o = free_onehot;
@@ -293,7 +294,8 @@ module cmg_range_front
   // compare only while the answer queue has room for it and every answer ahead.
   assign stream_last = stream_q.op != OpGroup || stream_rest == '0;
   assign stream_answers = stream_last && (stream_q.op == OpGroup || stream_q.op == OpRefuse);
-  assign answers_claimed = (OutCountW + 2)'(out_count_i) + (OutCountW + 2)'(cmp_valid_i && cmp_i.answers) +
+  assign answers_claimed = (OutCountW + 2)'(out_count_i) +
+      (OutCountW + 2)'(cmp_valid_i && cmp_i.answers) +
       (OutCountW + 2)'(dec_valid_i && dec_answers_i);
   assign stream_issue = stream_valid_q &&
       (!stream_answers || answers_claimed < (OutCountW + 2)'(OutDepth));

@@ -246,8 +246,9 @@ module cmg_agent_next
     stat_o = lock_req(MsgStat, sender.word, 1'b0, sender.wait_cycles, stat_index);
   end
 
-  // grant to the window, from the stored state so the update loop stays off the window's path;
-  // a register that is launching, sending its ACQ or backing off cannot meet a GRANT
+  // grant to the window
+  // The grant is decoded from the stored state, which keeps the update loop off the window's
+  // path. A register that is launching, sending its ACQ or backing off cannot meet a GRANT.
   assign grant_valid_o = rsp_valid_i && rsp_i.hdr.mtype == MsgGrant &&
       regs_q[rsp_index].state == NextWaiting && !release_all_i;
   assign grant_window_o = regs_q[rsp_index].window;
@@ -281,8 +282,7 @@ module cmg_agent_next
         r.send_stat = 1'b0;
       end
 
-      // wait count, from the first ACQ injection to the GRANT; the increment in the GRANT
-      // cycle is the last one
+      // wait count, from the first ACQ injection up to and including the GRANT cycle
       if (acq_sent_i && acq_sent_index_i == NextW'(i) && !r.counting) begin
         r.counting = 1'b1;
         r.wait_cycles = '0;

@@ -343,8 +343,8 @@ module cmg_axi_sub
   assign r_beat_addr = read_busy_q ? read_addr_q : ar_head.addr;
   assign r_last = read_count_q == ar_head.len;
 
-  // an R slot is free before issue, so a response is never refused; the next read waits for the
-  // response of the last one, which limits reads to one beat every two cycles
+  // An R slot is free before issue, so a response is never refused. The next read waits for
+  // the response of the last one, which limits reads to one beat every two cycles.
   assign reg_rd_valid_o = ar_head_valid & ~read_owed_q & r_slot_ready & ~clear_i;
   assign reg_rd_o.word = r_beat_addr[PageAddrW-1:3];
   assign read_issue = reg_rd_valid_o & reg_rd_ready_i;

@@ -189,8 +189,9 @@ module cmg_csr #(
     endcase
   end
 
-  // response registers; slverr_q loads in every setup phase, reset included, so it has no
-  // reset, and PSLVERR is driven low outside the access phase to keep it known
+  // response registers
+  // slverr_q loads in every setup phase, reset included, so it needs no reset. PSLVERR is
+  // driven low outside the access phase to keep it known.
   logic [RegW-1:0] rdata_q;
   logic            slverr_q;
 

@@ -65,8 +65,8 @@ module cmg_fifo #(
     end
   end
 
-`ifndef SYNTHESIS
   // assertions
+`ifndef SYNTHESIS
   logic  in_stall_q;
   logic  out_stall_q;
   data_t in_data_q;

@@ -33,8 +33,9 @@ module cmg_gate_ctl (
   assign req_rise = wait_held_i & bus_idle_i & ~bus_valid_i & ~irq_i & ~wake_q & ~wait_ack_i;
   assign req_fall = ~wait_held_i | irq_i | clear_i | (bus_valid_i & ~wait_ack_i) | wake_rise;
 
-  // the held read came back under wake and its R beat is not yet taken; wait_held may fall
-  // in the same cycle as that R handshake, so an R handshake then means the beat is gone
+  // read_owed_q is set when the held read came back under wake and its R beat is not yet taken.
+  // wait_held can fall in the cycle of that R handshake, so an R handshake then means the beat
+  // is gone.
   always_comb begin
     read_owed_d = read_owed_q;
     if (clear_i || r_done_i) begin

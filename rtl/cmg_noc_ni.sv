@@ -61,7 +61,7 @@ module cmg_noc_ni
   assign slice_fwd_valid = HasSlice && slice_fwd_valid_i;
   assign slice_rsp_valid = HasSlice && slice_rsp_valid_i;
 
-  // responses: agent and slice take turns
+  // agent and slice responses take turns
   assign rsp_request[RspFromAgent] = agent_rsp_valid_i;
   assign rsp_request[RspFromSlice] = slice_rsp_valid;
 
@@ -205,8 +205,8 @@ module cmg_noc_ni
 
   assign credit_o = credit_return_q;
 
-`ifndef SYNTHESIS
   // assertions
+`ifndef SYNTHESIS
   localparam int unsigned StreamAgentReq = 0;
   localparam int unsigned StreamAgentRsp = 1;
   localparam int unsigned StreamSliceFwd = 2;

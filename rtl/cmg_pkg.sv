@@ -30,15 +30,12 @@ package cmg_pkg;
   localparam int unsigned DataW = 64;
   localparam int unsigned StatW = 32;
 
-  // lock table geometry of the shipped builds; a build's own sizes are in cmg_cfg_t
+  // lock table geometry of the shipped builds (a build's own sizes are in cmg_cfg_t)
   localparam int unsigned LockSets = 256;
   localparam int unsigned LockSetW = 8;
   localparam int unsigned LockWays = 4;
 
-  // ---------------------------------------------------------------------------
   // build configuration
-  // ---------------------------------------------------------------------------
-
   typedef struct packed {
     logic [CoordW-1:0] y;
     logic [CoordW-1:0] x;
@@ -126,10 +123,7 @@ package cmg_pkg;
       sync_words: 256
   };
 
-  // ---------------------------------------------------------------------------
   // messages
-  // ---------------------------------------------------------------------------
-
   typedef enum logic [1:0] {
     ClassReq = 2'd0,
     ClassFwd = 2'd1,
@@ -332,10 +326,7 @@ package cmg_pkg;
     return rsp;
   endfunction
 
-  // ---------------------------------------------------------------------------
   // placement and hashes
-  // ---------------------------------------------------------------------------
-
   function automatic int unsigned cmg_clog2(int unsigned value);
     int unsigned width;
     width = 0;
@@ -360,8 +351,7 @@ package cmg_pkg;
     return TileIdW'((TileIdW'(node.y) << xw) | TileIdW'(node.x));
   endfunction
 
-  // lock word = lock_addr[39:3]; the slice is a 3-bit fold of all of it and the
-  // set an 8-bit fold of the word without its 3 low bits
+  // the slice folds the whole lock word (lock_addr[39:3]) into 3 bits
   function automatic logic [SliceIdW-1:0] cmg_lock_slice_hash(logic [LockAddrW-1:0] lock_addr);
     logic [ SliceIdW-1:0] fold;
     logic [LockAddrW-4:0] word;
@@ -405,10 +395,7 @@ package cmg_pkg;
     return SliceIdW'(barrier >> 6);
   endfunction
 
-  // ---------------------------------------------------------------------------
   // command page, byte offsets within the 4 KiB page
-  // ---------------------------------------------------------------------------
-
   localparam int unsigned PageAddrW = 12;
   localparam int unsigned WindowStride = 'h80;
 
@@ -455,10 +442,7 @@ package cmg_pkg;
   localparam int unsigned IrqDoorbell = 2;
   localparam int unsigned IrqW = 3;
 
-  // ---------------------------------------------------------------------------
   // APB register map, byte offsets
-  // ---------------------------------------------------------------------------
-
   localparam int unsigned ApbAddrW = 12;
 
   localparam logic [ApbAddrW-1:0] CsrId = 12'h000;
@@ -497,10 +481,7 @@ package cmg_pkg;
   localparam logic [31:0] CmgVersionValue = 32'h0000_0100;
   localparam logic [15:0] NackBackoffReset = 16'd16;
 
-  // ---------------------------------------------------------------------------
   // configuration, events and error records between units
-  // ---------------------------------------------------------------------------
-
   typedef struct packed {
     logic [31:0]          lease_limit;
     logic                 poison_policy;
@@ -567,10 +548,7 @@ package cmg_pkg;
     logic [LockAddrW-1:0] addr;
   } cmg_err_rec_t;
 
-  // ---------------------------------------------------------------------------
   // register access inside the tile agent
-  // ---------------------------------------------------------------------------
-
   localparam int unsigned RegWordW = PageAddrW - 3;
 
   // window is the one-hot decode of the word's window, zero for a page register
@@ -588,10 +566,7 @@ package cmg_pkg;
     logic             err;
   } cmg_reg_rdata_t;
 
-  // ---------------------------------------------------------------------------
   // AXI4 and APB4
-  // ---------------------------------------------------------------------------
-
   localparam int unsigned AxiAddrW = 32;
   localparam int unsigned AxiDataW = 64;
   localparam int unsigned AxiIdW = 8;

@@ -39,7 +39,7 @@ module cmg_range_compare
     return value;
   endfunction
 
-  // compare stage 1: the item against every entry of its domain
+  // compare stage 1, the item against every entry of its domain
   logic                    cmp_valid_q;
   issue_t                  cmp_q;
   logic   [RangeAddrW-1:0] item_base_q;

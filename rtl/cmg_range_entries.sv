@@ -181,7 +181,7 @@ module cmg_range_entries
 
   assign purge_wake_o = purge_wake;
 
-  // compare stage 2: reduce and decide
+  // compare stage 2 and the decision
   logic       dec_valid_q;
   op_t        dec_op_q;
   logic       dec_answers_q;

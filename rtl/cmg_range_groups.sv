@@ -129,6 +129,7 @@ module cmg_range_groups #(
     end
   end
 
+  // assertions
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) add_i |-> $onehot(free_onehot))
   else $error("no free group slot");

@@ -664,10 +664,10 @@ module cmg_waiter #(
   )) == '0)
   else $error("pending answer lost");
 
-  // List structure: every listed entry sits on the list of its word and
-  // lanes, each list has one head and one tail, every other entry has one
-  // predecessor, and the walk from the head reaches the tail through all of it.
-  // The check runs on the table of the previous cycle.
+  // Every listed entry sits on the list of its word and lanes, each list has one
+  // head and one tail, every other entry has one predecessor, and the walk from
+  // the head reaches the tail through all of it. The check runs on the table of
+  // the previous cycle.
   logic lists_ok_q;
   logic fences_ok_q;
 

@@ -131,7 +131,7 @@ module cmg_waiter_answer #(
     assign above_next[entry] = IndexW'(entry) > pending_index;
   end
 
-  // purge bookkeeping: answers owed before the PURGE_DONE marker
+  // answers owed before the PURGE_DONE marker
   logic  [   Entries-1:0] purge_wait_q;
   logic  [FullCountW-1:0] full_wait_q;
   logic  [   MarkerW-1:0] markers_owed_q;

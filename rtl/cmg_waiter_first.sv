@@ -36,6 +36,7 @@ module cmg_waiter_first #(
   assign found_o = node_valid[Levels][0];
   assign index_o = node_index[Levels][0];
 
+  // assertions
 `ifndef SYNTHESIS
   initial begin
     assert (Width >= 2 && (Width & (Width - 1)) == 0)

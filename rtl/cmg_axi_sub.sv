@@ -430,8 +430,8 @@ module cmg_axi_sub
 
   assign bus_idle_o = ~bus_valid_o & (writes_open_q == '0) & ~ar_head_valid & ~r_slot_valid;
 
-`ifndef SYNTHESIS
   // assertions
+`ifndef SYNTHESIS
   a_freeze_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     freeze_i |-> !(aw_ready || w_ready || ar_ready || b_valid || r_valid));

@@ -70,8 +70,8 @@ module cmg_gate_ctl (
   // combinational so that RVALID is low in the first cycle of wait_ack
   assign freeze_o = wait_ack_i;
 
-`ifndef SYNTHESIS
   // assertions
+`ifndef SYNTHESIS
   a_req_rise :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !wait_req_o ##1 wait_req_o |-> $past(
       wait_held_i && bus_idle_i && !bus_valid_i && !wake_o && !wait_ack_i

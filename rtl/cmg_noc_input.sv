@@ -197,8 +197,8 @@ module cmg_noc_input
 
   assign credit_o = credit_q;
 
-`ifndef SYNTHESIS
   // assertions
+`ifndef SYNTHESIS
   cmg_class_e link_class;
   cmg_class_e pick_class;
   logic       stalled_q;

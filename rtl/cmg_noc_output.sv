@@ -99,8 +99,8 @@ module cmg_noc_output
     end
   end
 
-`ifndef SYNTHESIS
   // assertions
+`ifndef SYNTHESIS
   cmg_class_e link_class;
   cmg_class_e send_class;
 

@@ -86,8 +86,8 @@ module cmg_noc_router
     );
   end
 
-`ifndef SYNTHESIS
   // assertions
+`ifndef SYNTHESIS
   localparam int unsigned PortLocal = 0;
   localparam int unsigned PortNorth = 1;
   localparam int unsigned PortEast = 2;

@@ -40,8 +40,8 @@ module cmg_noc_rr_arb #(
     end
   end
 
-`ifndef SYNTHESIS
   // assertions
+`ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_o))
   else $error("grant not one-hot");
 

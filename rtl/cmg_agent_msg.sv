@@ -97,9 +97,9 @@ module cmg_agent_msg
   logic       rsp_push;
   rsp_flit_t  rsp_push_data;
 
-  // Request class, launches first and STAT last. Whether a launch sends is known late in the
-  // cycle, so every launch beat writes an entry, and one that sends nothing is dropped at the
-  // head.
+  // request class, launches first and STAT last
+  // Whether a launch sends is known late in the cycle, so every launch beat writes an entry,
+  // and one that sends nothing is dropped at the head.
   always_comb begin
     defer_req_taken_o = 1'b0;
     wake_taken = 1'b0;

@@ -372,8 +372,8 @@ module cmg_barrier #(
 
   // assertions
 `ifndef SYNTHESIS
-  // Releases owed per barrier and tile, counted from the decisions, and the
-  // share of them already handed to the engine.
+  // releases owed per barrier and tile, counted from the decisions, and the
+  // share of them already handed to the engine
   int   owed_q         [Barriers][NumTiles];
   int   queued_q       [Barriers][NumTiles];
   int   queued_total_q;

@@ -63,9 +63,9 @@ module cmg_range_home #(
     logic [SlotW-1:0]   slot;
   } op_t;
 
-  // One item of an operation from the stream stage, which carries the whole
-  // group. The last item of a group is decided, and an item that answers
-  // holds a place in the answer queue.
+  // one item of an operation from the stream stage, with the whole group
+  // The last item of a group is decided, and an item that answers holds a place
+  // in the answer queue.
   typedef struct packed {
     op_t  op;
     logic answers;

@@ -19,9 +19,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cmg_top.sv" -match "*'slice_*"
 // fifo occupancy outputs are left open where only the handshake is used
 lint_off -rule PINCONNECTEMPTY -file "*rtl/*.sv" -match "*'count_o'*"
 
-// the units of a slice built so far read none of the configuration
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cmg_slice.sv" -match "*'csr_cfg_i'*"
-
 // units read the configuration fields that concern them
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cmg_agent_next.sv" -match "*'csr_cfg_i'*"
 
@@ -31,7 +28,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cmg_agent_next.sv" -match "*'rsp_payload
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cmg_agent_window.sv" -match "*'rsp_payload'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cmg_qlock_home.sv" -match "*'s0_payload'*"
 
-// NEXT register copies of which one transition reads a few fields
+// local copies of a NEXT register, of which each message reads a few fields
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cmg_agent_next.sv" -match "*'held'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cmg_agent_next.sv" -match "*'sender'*"
 

@@ -189,8 +189,9 @@ module cmg_csr #(
     endcase
   end
 
-  // response registers; slverr_q loads in every setup phase, reset included, so it has no
-  // reset, and PSLVERR is driven low outside the access phase to keep it known
+  // response registers
+  // slverr_q loads in every setup phase, reset included, so it needs no reset. PSLVERR is
+  // driven low outside the access phase to keep it known.
   logic [RegW-1:0] rdata_q;
   logic            slverr_q;
 
@@ -394,7 +395,8 @@ module cmg_csr #(
 
     always_ff @(posedge clk_i) begin
       pair_sum_q <= {1'b0, lane[WaitSrcQlock]} + (StatW + 1)'(lane[WaitSrcRange]);
-      pair_max_q   <= lane[WaitSrcRange] > lane[WaitSrcQlock] ? lane[WaitSrcRange] : lane[WaitSrcQlock];
+      pair_max_q <= lane[WaitSrcRange] > lane[WaitSrcQlock] ? lane[WaitSrcRange] :
+          lane[WaitSrcQlock];
       third_q <= lane[WaitSrcAddr];
       sample_sum_q <= {1'b0, pair_sum_q} + (StatW + 2)'(third_q);
       sample_max_q <= third_q > pair_max_q ? third_q : pair_max_q;

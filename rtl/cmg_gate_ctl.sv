@@ -33,8 +33,9 @@ module cmg_gate_ctl (
   assign req_rise = wait_held_i & bus_idle_i & ~bus_valid_i & ~irq_i & ~wake_q & ~wait_ack_i;
   assign req_fall = ~wait_held_i | irq_i | clear_i | (bus_valid_i & ~wait_ack_i) | wake_rise;
 
-  // the held read came back under wake and its R beat is not yet taken; wait_held may fall
-  // in the same cycle as that R handshake, so an R handshake then means the beat is gone
+  // read_owed_q is set when the held read came back under wake and its R beat is not yet taken.
+  // wait_held can fall in the cycle of that R handshake, so an R handshake then means the beat
+  // is gone.
   always_comb begin
     read_owed_d = read_owed_q;
     if (clear_i || r_done_i) begin
@@ -69,8 +70,8 @@ module cmg_gate_ctl (
   // combinational so that RVALID is low in the first cycle of wait_ack
   assign freeze_o = wait_ack_i;
 
-`ifndef SYNTHESIS
   // assertions
+`ifndef SYNTHESIS
   a_req_rise :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !wait_req_o ##1 wait_req_o |-> $past(
       wait_held_i && bus_idle_i && !bus_valid_i && !wake_o && !wait_ack_i

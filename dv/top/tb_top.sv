@@ -546,6 +546,7 @@ module tb_top #(
   `include "tests/top_amo.svh"
   `include "tests/top_mixed.svh"
   `include "tests/top_lock_table.svh"
+  `include "tests/top_probe_tests.svh"
 
   task automatic group_test(string name);
 `ifdef TOP_RANGE
@@ -567,6 +568,10 @@ module tb_top #(
     end
 `endif
 `ifdef TOP_QLOCK
+    if (probe_known(name)) begin
+      probe_test(name);
+      return;
+    end
     if (murphi_known(name)) begin
       murphi_test(name);
       return;

@@ -339,3 +339,20 @@ Weaknesses found by reading or by the benches, not yet covered:
   other work on the machine can make a run time out.
 - Both layout corners read the single-corner liberty of the register-file
   macro.
+- The reference model accepts any IRQ_STATUS value read within 16 cycles of
+  a doorbell, an IRQ_ENABLE write or a clear, and never compares irq_o with
+  IRQ_STATUS and IRQ_ENABLE. A doorbell lost where it meets a clear is
+  checked only by top_probe_doorbell_clear, for one tile.
+- A completion and an interrupt in one cycle on a held WAIT read (the
+  completion wins) cannot be told apart at the ports, and no top-level test
+  checks it.
+- No test checks that a launch on another window can overtake an ACQ
+  waiting out a NACK, and grant order after a NACK retry is checked at the
+  top level only by top_probe_nack_pass.
+- Some state outside the control path has no reset and is read only under a
+  reset valid bit: the waiter's wake pass registers (next entry, fence
+  pointer, wake-one flag), the range groups' age register and the range
+  front end's stream operation and group-full registers.
+- cmg_agent_window holds about 615 lines of logic before its assertions, at
+  the house style's split size, and cmg_recovery_log keeps a drop-on-full
+  FIFO of its own instead of cmg_fifo (with its own assertions).

@@ -353,3 +353,13 @@ Later changes
        time by step. It still takes more than the 150 minutes of CPU that
        would leave 2 cores a margin, and the README lists the miss.
      - .ci/run
+   * - 17
+     - The window result registers had no reset, so RESULT read whatever the
+       flops held after rst_ni until the window's first AMO answer, while
+       every other register reads its reset value.
+     - low
+     - The result registers are reset to zero by rst_ni. A tile reset leaves
+       them as they are, and RESULT is then unspecified until the next AMO
+       answer, as before.
+     - agent_core_arg_reset, agent_tile_arg_reset (RESULT of every window
+       read after rst_ni from a random power-up state)

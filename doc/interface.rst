@@ -774,7 +774,7 @@ rst_ni alone
 rst_ni resets the whole subsystem, every tile and slice and the APB block.
 While it is low, and until its synchronized copy has ended, every AXI READY
 and VALID output, PREADY, wait_req_o, wake_o and irq_o are low. Afterwards
-every register reads its reset value (zero for ARG0 and ARG1), every window is
+every register reads its reset value (zero for ARG0, ARG1 and RESULT), every window is
 IDLE and no lock, range, waiter or barrier exists. The lock tables are then
 cleared by a 128-cycle sweep, and the sync memories are zeroed. An access
 presented in the first cycle after rst_ni rises waits for READY and then

@@ -3,22 +3,22 @@ module cmg_csr #(
     parameter type apb_req_t = cmg_pkg::cmg_apb_req_t,
     parameter type apb_rsp_t = cmg_pkg::cmg_apb_rsp_t
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  apb_req_t                        apb_req_i,
-    output apb_rsp_t                        apb_rsp_o,
-    output cmg_pkg::cmg_csr_cfg_t           cfg_o,
-    output logic                            doorbell_o     [ Cfg.num_tiles],
-    input  cmg_pkg::cmg_slice_event_t       slice_event_i  [Cfg.num_slices],
-    input  logic                            init_done_i    [Cfg.num_slices],
-    input  logic                            mem_init_done_i[Cfg.num_slices],
-    input  logic                            ecc_used_i     [Cfg.num_slices],
-    input  logic                            log_valid_i,
-    output logic                            log_pop_o,
-    input  cmg_pkg::cmg_err_rec_t           log_i,
-    input  logic                      [7:0] log_count_i,
-    input  logic                      [7:0] log_dropped_i,
-    output logic                            err_irq_o
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  apb_req_t                                           apb_req_i,
+    output apb_rsp_t                                           apb_rsp_o,
+    output cmg_pkg::cmg_csr_cfg_t                              cfg_o,
+    output logic                                               doorbell_o     [ Cfg.num_tiles],
+    input  cmg_pkg::cmg_slice_event_t                          slice_event_i  [Cfg.num_slices],
+    input  logic                                               init_done_i    [Cfg.num_slices],
+    input  logic                                               mem_init_done_i[Cfg.num_slices],
+    input  logic                                               ecc_used_i     [Cfg.num_slices],
+    input  logic                                               log_valid_i,
+    output logic                                               log_pop_o,
+    input  cmg_pkg::cmg_err_rec_t                              log_i,
+    input  logic                      [cmg_pkg::LogCountW-1:0] log_count_i,
+    input  logic                      [cmg_pkg::LogCountW-1:0] log_dropped_i,
+    output logic                                               err_irq_o
 );
 
   import cmg_pkg::*;

@@ -548,6 +548,10 @@ package cmg_pkg;
     logic [LockAddrW-1:0] addr;
   } cmg_err_rec_t;
 
+  // error log occupancy and drops, and the drops of one slice in one cycle
+  localparam int unsigned LogCountW = 8;
+  localparam int unsigned SliceDropW = 2;
+
   // register access inside the tile agent
   localparam int unsigned RegWordW = PageAddrW - 3;
 

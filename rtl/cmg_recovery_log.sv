@@ -2,20 +2,20 @@ module cmg_recovery_log #(
     parameter cmg_pkg::cmg_cfg_t Cfg = cmg_pkg::CmgCfgSmall,
     parameter int unsigned Depth = 16
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        err_valid_i     [Cfg.num_slices],
-    output logic                        err_ready_o     [Cfg.num_slices],
-    input  cmg_pkg::cmg_err_rec_t       err_i           [Cfg.num_slices],
-    input  logic                        tile_err_valid_i[ Cfg.num_tiles],
-    output logic                        tile_err_ready_o[ Cfg.num_tiles],
-    input  cmg_pkg::cmg_err_rec_t       tile_err_i      [ Cfg.num_tiles],
-    input  logic                  [1:0] slice_drop_i    [Cfg.num_slices],
-    output logic                        log_valid_o,
-    input  logic                        log_pop_i,
-    output cmg_pkg::cmg_err_rec_t       log_o,
-    output logic                  [7:0] log_count_o,
-    output logic                  [7:0] log_dropped_o
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            err_valid_i     [Cfg.num_slices],
+    output logic                                            err_ready_o     [Cfg.num_slices],
+    input  cmg_pkg::cmg_err_rec_t                           err_i           [Cfg.num_slices],
+    input  logic                                            tile_err_valid_i[ Cfg.num_tiles],
+    output logic                                            tile_err_ready_o[ Cfg.num_tiles],
+    input  cmg_pkg::cmg_err_rec_t                           tile_err_i      [ Cfg.num_tiles],
+    input  logic                  [cmg_pkg::SliceDropW-1:0] slice_drop_i    [Cfg.num_slices],
+    output logic                                            log_valid_o,
+    input  logic                                            log_pop_i,
+    output cmg_pkg::cmg_err_rec_t                           log_o,
+    output logic                  [ cmg_pkg::LogCountW-1:0] log_count_o,
+    output logic                  [ cmg_pkg::LogCountW-1:0] log_dropped_o
 );
 
   import cmg_pkg::*;
@@ -26,7 +26,7 @@ module cmg_recovery_log #(
   localparam int unsigned NumGroups = (NumInputs + GroupSize - 1) / GroupSize;
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned CountW = PtrW + 1;
-  localparam int unsigned StatusW = 8;
+  localparam int unsigned StatusW = LogCountW;
 
   function automatic logic [GroupSize-1:0] pick_group(logic [GroupSize-1:0] request,
                                                       logic [GroupSize-1:0] last);

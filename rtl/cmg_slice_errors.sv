@@ -2,14 +2,14 @@ module cmg_slice_errors #(
     parameter int unsigned NumSources = 3,
     parameter int unsigned Depth = 2
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        err_valid_i[NumSources],
-    input  cmg_pkg::cmg_err_rec_t       err_i      [NumSources],
-    output logic                        err_valid_o,
-    input  logic                        err_ready_i,
-    output cmg_pkg::cmg_err_rec_t       err_o,
-    output logic                  [1:0] drop_o
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            err_valid_i[NumSources],
+    input  cmg_pkg::cmg_err_rec_t                           err_i      [NumSources],
+    output logic                                            err_valid_o,
+    input  logic                                            err_ready_i,
+    output cmg_pkg::cmg_err_rec_t                           err_o,
+    output logic                  [cmg_pkg::SliceDropW-1:0] drop_o
 );
 
   import cmg_pkg::*;
@@ -64,13 +64,13 @@ module cmg_slice_errors #(
     end
   end
 
-  assign drop_o = 2'(drops);
+  assign drop_o = SliceDropW'(drops);
 
   // assertions
 `ifndef SYNTHESIS
   initial begin
-    assert (NumSources <= 3)
-    else $fatal(1, "drop count is two bits wide");
+    assert (NumSources < (1 << SliceDropW))
+    else $fatal(1, "more sources than the drop count can hold");
   end
 
   for (genvar source = 0; source < NumSources; source++) begin : gen_checks

@@ -58,25 +58,25 @@ module cmg_top #(
   );
 
   // registers and error log
-  cmg_csr_cfg_t           csr_cfg;
-  logic                   csr_doorbell  [ NumTiles];
-  logic                   csr_err_irq;
-  cmg_slice_event_t       slice_event   [NumSlices];
-  logic                   slice_init    [NumSlices];
-  logic                   slice_mem_init[NumSlices];
-  logic                   slice_ecc_used[NumSlices];
-  logic                   err_valid     [NumSlices];
-  logic                   err_ready     [NumSlices];
-  cmg_err_rec_t           err_rec       [NumSlices];
-  logic             [1:0] err_drop      [NumSlices];
-  logic                   tile_err_valid[ NumTiles];
-  logic                   tile_err_ready[ NumTiles];
-  cmg_err_rec_t           tile_err_rec  [ NumTiles];
-  logic                   log_valid;
-  logic                   log_pop;
-  cmg_err_rec_t           log_head;
-  logic             [7:0] log_count;
-  logic             [7:0] log_dropped;
+  cmg_csr_cfg_t                      csr_cfg;
+  logic                              csr_doorbell  [ NumTiles];
+  logic                              csr_err_irq;
+  cmg_slice_event_t                  slice_event   [NumSlices];
+  logic                              slice_init    [NumSlices];
+  logic                              slice_mem_init[NumSlices];
+  logic                              slice_ecc_used[NumSlices];
+  logic                              err_valid     [NumSlices];
+  logic                              err_ready     [NumSlices];
+  cmg_err_rec_t                      err_rec       [NumSlices];
+  logic             [SliceDropW-1:0] err_drop      [NumSlices];
+  logic                              tile_err_valid[ NumTiles];
+  logic                              tile_err_ready[ NumTiles];
+  cmg_err_rec_t                      tile_err_rec  [ NumTiles];
+  logic                              log_valid;
+  logic                              log_pop;
+  cmg_err_rec_t                      log_head;
+  logic             [ LogCountW-1:0] log_count;
+  logic             [ LogCountW-1:0] log_dropped;
 
   cmg_csr #(
       .Cfg(Cfg),

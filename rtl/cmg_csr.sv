@@ -27,8 +27,8 @@ module cmg_csr #(
   localparam int unsigned NumSlices = Cfg.num_slices;
   localparam int unsigned RegW = 32;
   localparam int unsigned StrbW = RegW / 8;
-  localparam int unsigned SliceFieldW = ApbAddrW - 6;
-  localparam int unsigned SliceFirst = 32'(CsrSliceBase) >> 6;
+  localparam int unsigned SliceFieldW = ApbAddrW - CsrSliceOffsetW;
+  localparam int unsigned SliceFirst = 32'(CsrSliceBase) >> CsrSliceOffsetW;
   localparam int unsigned SliceIndexW = NumSlices > 1 ? $clog2(NumSlices) : 1;
   localparam int unsigned EccCheckW = 8;
 
@@ -44,9 +44,9 @@ module cmg_csr #(
 
   localparam int unsigned NumCounts = 6;
 
-  localparam logic [RegW-1:0] BuildValue = {
-    12'd0, 4'(Cfg.num_slices), 4'(Cfg.mesh_y), 4'(Cfg.mesh_x), 8'(Cfg.num_tiles)
-  };
+  localparam logic [RegW-1:0] BuildValue = RegW'({
+    BuildSliceW'(NumSlices), BuildMeshW'(Cfg.mesh_y), BuildMeshW'(Cfg.mesh_x), BuildTileW'(NumTiles)
+  });
 
   function automatic logic [RegW-1:0] merge(logic [RegW-1:0] old_value, logic [RegW-1:0] new_value,
                                             logic [StrbW-1:0] strobe);
@@ -70,40 +70,40 @@ module cmg_csr #(
   assign access = apb_req_i.psel && apb_req_i.penable && rst_ni;
 
   // registers
-  logic             [       RegW-1:0] lease_limit_q;
-  logic                               poison_policy_q;
-  logic             [           15:0] nack_backoff_q;
-  logic             [    TileIdW-1:0] err_target_q;
-  logic             [  SyncAddrW-1:0] ecc_addr_q;
-  logic             [       RegW-1:0] ecc_mask_lo_q;
-  logic             [       RegW-1:0] ecc_mask_hi_q;
-  logic             [  EccCheckW-1:0] ecc_check_q;
-  logic                               ecc_arm_q;
-  logic             [            1:0] init_done_q;
+  logic             [           RegW-1:0] lease_limit_q;
+  logic                                   poison_policy_q;
+  logic             [   NackBackoffW-1:0] nack_backoff_q;
+  logic             [        TileIdW-1:0] err_target_q;
+  logic             [      SyncAddrW-1:0] ecc_addr_q;
+  logic             [           RegW-1:0] ecc_mask_lo_q;
+  logic             [           RegW-1:0] ecc_mask_hi_q;
+  logic             [      EccCheckW-1:0] ecc_check_q;
+  logic                                   ecc_arm_q;
+  logic             [    InitStatusW-1:0] init_done_q;
 
   // counters
-  cmg_slice_event_t                   event_q         [NumSlices];
-  logic             [       RegW-1:0] count_q         [NumSlices] [NumCounts];
-  logic             [     2*RegW-1:0] wait_sum_read   [NumSlices];
-  logic             [      StatW-1:0] wait_max_q      [NumSlices];
-  logic             [  NumSlices-1:0] counter_clear;
+  cmg_slice_event_t                       event_q         [NumSlices];
+  logic             [           RegW-1:0] count_q         [NumSlices] [NumCounts];
+  logic             [         2*RegW-1:0] wait_sum_read   [NumSlices];
+  logic             [          StatW-1:0] wait_max_q      [NumSlices];
+  logic             [      NumSlices-1:0] counter_clear;
 
   // address decode
-  logic             [   ApbAddrW-1:0] address;
-  logic             [SliceFieldW-1:0] slice_field;
-  logic             [            5:0] slice_offset;
-  logic                               slice_hit;
-  logic             [SliceIndexW-1:0] slice_index;
-  logic             [       RegW-1:0] slice_data;
-  logic                               slice_defined;
-  logic             [       RegW-1:0] read_data;
-  logic                               defined;
-  logic                               writable;
-  logic                               readable;
+  logic             [       ApbAddrW-1:0] address;
+  logic             [    SliceFieldW-1:0] slice_field;
+  logic             [CsrSliceOffsetW-1:0] slice_offset;
+  logic                                   slice_hit;
+  logic             [    SliceIndexW-1:0] slice_index;
+  logic             [           RegW-1:0] slice_data;
+  logic                                   slice_defined;
+  logic             [           RegW-1:0] read_data;
+  logic                                   defined;
+  logic                                   writable;
+  logic                                   readable;
 
   assign address = apb_req_i.paddr;
-  assign slice_field = address[ApbAddrW-1:6];
-  assign slice_offset = address[5:0];
+  assign slice_field = address[ApbAddrW-1:CsrSliceOffsetW];
+  assign slice_offset = address[CsrSliceOffsetW-1:0];
   assign slice_hit = slice_field >= SliceFieldW'(SliceFirst)
       && slice_field < SliceFieldW'(SliceFirst + NumSlices);
   assign slice_index = SliceIndexW'(slice_field - SliceFieldW'(SliceFirst));
@@ -168,10 +168,10 @@ module cmg_csr #(
         writable  = 1'b1;
       end
       CsrEccCtrl: begin
-        read_data = {ecc_arm_q, 23'd0, ecc_check_q};
+        read_data = {ecc_arm_q, (RegW - 1 - EccCheckW)'(0), ecc_check_q};
         writable  = 1'b1;
       end
-      CsrErrLogStatus: read_data = {16'd0, log_dropped_i, log_count_i};
+      CsrErrLogStatus: read_data = RegW'({log_dropped_i, log_count_i});
       CsrErrLogData0: read_data = RegW'(log_i);
       CsrErrLogData1: read_data = RegW'(64'(log_i) >> RegW);
       CsrErrLogPop: begin
@@ -246,14 +246,16 @@ module cmg_csr #(
         case (address)
           CsrLeaseLimit: lease_limit_q <= merge(lease_limit_q, wdata, wstrb);
           CsrRecovery: poison_policy_q <= wstrb[0] ? wdata[0] : poison_policy_q;
-          CsrNackBackoff: nack_backoff_q <= 16'(merge(RegW'(nack_backoff_q), wdata, wstrb));
+          CsrNackBackoff: begin
+            nack_backoff_q <= NackBackoffW'(merge(RegW'(nack_backoff_q), wdata, wstrb));
+          end
           CsrErrTarget: err_target_q <= wstrb[0] ? wdata[TileIdW-1:0] : err_target_q;
           CsrEccAddr: ecc_addr_q <= SyncAddrW'(merge(RegW'(ecc_addr_q), wdata, wstrb));
           CsrEccMaskLo: ecc_mask_lo_q <= merge(ecc_mask_lo_q, wdata, wstrb);
           CsrEccMaskHi: ecc_mask_hi_q <= merge(ecc_mask_hi_q, wdata, wstrb);
           CsrEccCtrl: begin
             ecc_check_q <= wstrb[0] ? wdata[EccCheckW-1:0] : ecc_check_q;
-            if (wstrb[3]) begin
+            if (wstrb[StrbW-1]) begin
               ecc_arm_q <= wdata[RegW-1];
             end
           end
@@ -301,10 +303,10 @@ module cmg_csr #(
       init_done_q <= '1;
       for (int unsigned s = 0; s < NumSlices; s++) begin
         if (!init_done_i[s]) begin
-          init_done_q[0] <= 1'b0;
+          init_done_q[InitLockTables] <= 1'b0;
         end
         if (!mem_init_done_i[s]) begin
-          init_done_q[1] <= 1'b0;
+          init_done_q[InitSyncMemory] <= 1'b0;
         end
       end
     end
@@ -360,6 +362,8 @@ module cmg_csr #(
 
     // Two adds and two compares run ahead of the 64-bit sum, and the high half
     // takes the carry one cycle after the low half.
+    localparam int unsigned HiAddW = StatW + 2 - RegW + 1;
+
     logic [StatW-1:0] lane[NumWaitSrcs];
     logic [StatW:0] pair_sum_q;
     logic [StatW-1:0] pair_max_q;
@@ -371,7 +375,7 @@ module cmg_csr #(
     logic [RegW-1:0] lo_base;
     logic [StatW-1:0] max_base;
     logic [RegW:0] lo_next;
-    logic [2:0] hi_add_q;
+    logic [HiAddW-1:0] hi_add_q;
     logic [RegW:0] hi_next;
     logic [RegW-1:0] sum_lo_q;
     logic [RegW-1:0] sum_hi_q;
@@ -427,7 +431,7 @@ module cmg_csr #(
         hi_add_q <= '0;
         if (sample_valid_q) begin
           sum_lo_q <= lo_next[RegW-1:0];
-          hi_add_q <= 3'(sample_sum_q[StatW+1:RegW]) + 3'(lo_next[RegW]);
+          hi_add_q <= HiAddW'(sample_sum_q[StatW+1:RegW]) + HiAddW'(lo_next[RegW]);
           if (sample_max_q > max_base) begin
             wait_max_q[s] <= sample_max_q;
           end

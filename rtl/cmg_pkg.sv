@@ -465,31 +465,41 @@ package cmg_pkg;
   localparam logic [ApbAddrW-1:0] CsrCounterClear = 12'h080;
   localparam logic [ApbAddrW-1:0] CsrSliceBase = 12'h100;
   localparam int unsigned CsrSliceStride = 'h40;
+  localparam int unsigned CsrSliceOffsetW = $clog2(CsrSliceStride);
 
   // per slice counters, relative to CsrSliceBase + slice * CsrSliceStride
-  localparam logic [5:0] CntAcq = 6'h00;
-  localparam logic [5:0] CntAcqContended = 6'h04;
-  localparam logic [5:0] CntRangeBlocked = 6'h08;
-  localparam logic [5:0] CntAmo = 6'h0C;
-  localparam logic [5:0] CntWait = 6'h10;
-  localparam logic [5:0] CntBarrier = 6'h14;
-  localparam logic [5:0] CntWaitSumLo = 6'h18;
-  localparam logic [5:0] CntWaitSumHi = 6'h1C;
-  localparam logic [5:0] CntWaitMax = 6'h20;
+  localparam logic [CsrSliceOffsetW-1:0] CntAcq = 6'h00;
+  localparam logic [CsrSliceOffsetW-1:0] CntAcqContended = 6'h04;
+  localparam logic [CsrSliceOffsetW-1:0] CntRangeBlocked = 6'h08;
+  localparam logic [CsrSliceOffsetW-1:0] CntAmo = 6'h0C;
+  localparam logic [CsrSliceOffsetW-1:0] CntWait = 6'h10;
+  localparam logic [CsrSliceOffsetW-1:0] CntBarrier = 6'h14;
+  localparam logic [CsrSliceOffsetW-1:0] CntWaitSumLo = 6'h18;
+  localparam logic [CsrSliceOffsetW-1:0] CntWaitSumHi = 6'h1C;
+  localparam logic [CsrSliceOffsetW-1:0] CntWaitMax = 6'h20;
+
+  // BUILD and INIT_STATUS fields
+  localparam int unsigned BuildTileW = 8;
+  localparam int unsigned BuildMeshW = 4;
+  localparam int unsigned BuildSliceW = 4;
+  localparam int unsigned InitLockTables = 0;
+  localparam int unsigned InitSyncMemory = 1;
+  localparam int unsigned InitStatusW = 2;
 
   localparam logic [31:0] CmgIdValue = 32'h434D_4753;
   localparam logic [31:0] CmgVersionValue = 32'h0000_0100;
-  localparam logic [15:0] NackBackoffReset = 16'd16;
+  localparam int unsigned NackBackoffW = 16;
+  localparam logic [NackBackoffW-1:0] NackBackoffReset = 16'd16;
 
   // configuration, events and error records between units
   typedef struct packed {
-    logic [31:0]          lease_limit;
-    logic                 poison_policy;
-    logic [15:0]          nack_backoff;
-    logic [TileIdW-1:0]   err_target;
-    logic [SyncAddrW-1:0] ecc_addr;
-    logic [71:0]          ecc_mask;
-    logic                 ecc_arm;
+    logic [31:0]             lease_limit;
+    logic                    poison_policy;
+    logic [NackBackoffW-1:0] nack_backoff;
+    logic [TileIdW-1:0]      err_target;
+    logic [SyncAddrW-1:0]    ecc_addr;
+    logic [71:0]             ecc_mask;
+    logic                    ecc_arm;
   } cmg_csr_cfg_t;
 
   // wait-time samples, one lane per measuring unit

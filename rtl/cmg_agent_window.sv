@@ -95,58 +95,58 @@ module cmg_agent_window
     logic [DomainW-1:0]    domain;
   } win_ctl_t;
 
-  win_ctl_t                     wins_q           [NumWindows];
-  win_ctl_t                     wins_d           [NumWindows];
-  logic           [  DataW-1:0] arg0_q           [NumWindows];
-  logic           [  DataW-1:0] arg1_q           [NumWindows];
-  logic           [  DataW-1:0] result_q         [NumWindows];
-  logic           [   GenW-1:0] gen_q;
-  logic                         clear_q;
+  win_ctl_t                        wins_q           [NumWindows];
+  win_ctl_t                        wins_d           [NumWindows];
+  logic           [     DataW-1:0] arg0_q           [NumWindows];
+  logic           [     DataW-1:0] arg1_q           [NumWindows];
+  logic           [     DataW-1:0] result_q         [NumWindows];
+  logic           [      GenW-1:0] gen_q;
+  logic                            clear_q;
 
-  logic           [   IrqW-1:0] irq_status_q;
-  logic           [   IrqW-1:0] irq_enable_q;
+  logic           [      IrqW-1:0] irq_status_q;
+  logic           [      IrqW-1:0] irq_enable_q;
 
-  logic                         wr_open;
-  logic                         wr_fire;
-  logic           [WindowW-1:0] wr_window;
-  logic           [        6:0] wr_offset;
-  logic                         wr_page;
-  logic           [  DataW-1:0] wr_mask;
-  logic           [  DataW-1:0] wr_data;
-  logic                         wr_any_strobe;
-  logic                         wr_err;
-  logic                         wr_stall;
-  logic                         wr_arg0;
-  logic                         wr_arg1;
-  logic                         wr_launch;
-  logic           [  DataW-1:0] wr_arg0_value;
-  logic           [  DataW-1:0] wr_arg1_value;
-  logic                         launch_ok;
-  logic                         launch_beat;
-  logic                         launch_to_rsp;
-  logic                         acq_dup;
-  logic                         launch_sends_req;
-  logic                         acq_launch;
-  logic                         rel_launch;
-  win_ctl_t                     launch_ctl;
-  win_ctl_t                     current;
+  logic                            wr_open;
+  logic                            wr_fire;
+  logic           [   WindowW-1:0] wr_window;
+  logic           [WinOffsetW-1:0] wr_offset;
+  logic                            wr_page;
+  logic           [     DataW-1:0] wr_mask;
+  logic           [     DataW-1:0] wr_data;
+  logic                            wr_any_strobe;
+  logic                            wr_err;
+  logic                            wr_stall;
+  logic                            wr_arg0;
+  logic                            wr_arg1;
+  logic                            wr_launch;
+  logic           [     DataW-1:0] wr_arg0_value;
+  logic           [     DataW-1:0] wr_arg1_value;
+  logic                            launch_ok;
+  logic                            launch_beat;
+  logic                            launch_to_rsp;
+  logic                            acq_dup;
+  logic                            launch_sends_req;
+  logic                            acq_launch;
+  logic                            rel_launch;
+  win_ctl_t                        launch_ctl;
+  win_ctl_t                        current;
 
-  logic                         rd_fire;
-  logic           [WindowW-1:0] rd_window;
-  logic           [        6:0] rd_offset;
-  logic                         rd_page;
-  logic                         rd_hold;
-  cmg_reg_rdata_t               rd_data;
-  logic                         rsp_valid_q;
-  cmg_reg_rdata_t               rsp_q;
-  logic                         held_q;
-  logic           [WindowW-1:0] held_window_q;
-  logic                         held_release;
+  logic                            rd_fire;
+  logic           [   WindowW-1:0] rd_window;
+  logic           [WinOffsetW-1:0] rd_offset;
+  logic                            rd_page;
+  logic                            rd_hold;
+  cmg_reg_rdata_t                  rd_data;
+  logic                            rsp_valid_q;
+  cmg_reg_rdata_t                  rsp_q;
+  logic                            held_q;
+  logic           [   WindowW-1:0] held_window_q;
+  logic                            held_release;
 
-  logic           [WindowW-1:0] rsp_window;
-  logic                         rsp_current;
-  cmg_rsp_t                     rsp_payload;
-  logic                         rsp_unexpected;
+  logic           [   WindowW-1:0] rsp_window;
+  logic                            rsp_current;
+  cmg_rsp_t                        rsp_payload;
+  logic                            rsp_unexpected;
 
   function automatic logic [DataW-1:0] status_word(win_ctl_t ctl);
     logic [DataW-1:0] word;
@@ -172,8 +172,8 @@ module cmg_agent_window
   // write decode, the window selected one-hot by the front end
   always_comb begin
     logic [$bits(win_ctl_t)-1:0] pick;
-    wr_window = reg_wr_i.word[WindowW+3:4];
-    wr_offset = {reg_wr_i.word[3:0], 3'b000};
+    wr_window = reg_wr_i.word[WinWordW+:WindowW];
+    wr_offset = {reg_wr_i.word[WinWordW-1:0], RegByteW'(0)};
     wr_page   = reg_wr_i.word[RegWordW-1];
     for (int unsigned b = 0; b < DataW / 8; b++) begin
       wr_mask[b*8+:8] = {8{reg_wr_i.strb[b]}};
@@ -204,7 +204,8 @@ module cmg_agent_window
     endcase
 
     if (wr_page) begin
-      wr_err = !(reg_wr_i.word inside {PageIrqStatus[PageAddrW-1:3], PageIrqEnable[PageAddrW-1:3]});
+      wr_err = !(reg_wr_i.word inside {PageIrqStatus[PageAddrW-1:RegByteW],
+                                       PageIrqEnable[PageAddrW-1:RegByteW]});
     end else if (wr_launch) begin
       wr_err = wr_any_strobe && !launch_ok;
     end else begin
@@ -460,21 +461,21 @@ module cmg_agent_window
   // read decode
   always_comb begin
     win_ctl_t ctl;
-    rd_window = reg_rd_i.word[WindowW+3:4];
-    rd_offset = {reg_rd_i.word[3:0], 3'b000};
+    rd_window = reg_rd_i.word[WinWordW+:WindowW];
+    rd_offset = {reg_rd_i.word[WinWordW-1:0], RegByteW'(0)};
     rd_page = reg_rd_i.word[RegWordW-1];
     ctl = wins_q[rd_window];
     rd_hold = 1'b0;
     rd_data = '0;
     if (rd_page) begin
       unique case (reg_rd_i.word)
-        PageIrqStatus[PageAddrW-1:3]: rd_data.data = DataW'(irq_status_q);
-        PageIrqEnable[PageAddrW-1:3]: rd_data.data = DataW'(irq_enable_q);
-        PageTileInfo[PageAddrW-1:3]: begin
+        PageIrqStatus[PageAddrW-1:RegByteW]: rd_data.data = DataW'(irq_status_q);
+        PageIrqEnable[PageAddrW-1:RegByteW]: rd_data.data = DataW'(irq_enable_q);
+        PageTileInfo[PageAddrW-1:RegByteW]: begin
           rd_data.data[TileIdW-1:0] = tile_id_i;
-          rd_data.data[15:8] = 8'(Cfg.num_tiles);
-          rd_data.data[19:16] = 4'(NumWindows - 1);
-          rd_data.data[23:20] = 4'(NumNext - 1);
+          rd_data.data[TileInfoCountLsb+:TileInfoCountW] = TileInfoCountW'(Cfg.num_tiles);
+          rd_data.data[TileInfoWindowsLsb+:TileInfoLimitW] = TileInfoLimitW'(NumWindows - 1);
+          rd_data.data[TileInfoNextLsb+:TileInfoLimitW] = TileInfoLimitW'(NumNext - 1);
         end
         default: rd_data.err = 1'b1;
       endcase
@@ -561,10 +562,10 @@ module cmg_agent_window
     end else begin
       logic [IrqW-1:0] status;
       status = irq_status_q;
-      if (wr_open && reg_wr_i.word == PageIrqStatus[PageAddrW-1:3]) begin
+      if (wr_open && reg_wr_i.word == PageIrqStatus[PageAddrW-1:RegByteW]) begin
         status = status & ~wr_data[IrqW-1:0];
       end
-      if (wr_open && reg_wr_i.word == PageIrqEnable[PageAddrW-1:3] && reg_wr_i.strb[0]) begin
+      if (wr_open && reg_wr_i.word == PageIrqEnable[PageAddrW-1:RegByteW] && reg_wr_i.strb[0]) begin
         irq_enable_q <= wr_data[IrqW-1:0];
       end
       status[IrqDoorbell] = status[IrqDoorbell] || doorbell_i;

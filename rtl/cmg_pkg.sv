@@ -398,26 +398,36 @@ package cmg_pkg;
   // command page, byte offsets within the 4 KiB page
   localparam int unsigned PageAddrW = 12;
   localparam int unsigned WindowStride = 'h80;
+  localparam int unsigned WinOffsetW = $clog2(WindowStride);
+  localparam int unsigned RegByteW = $clog2(DataW / 8);
+  localparam int unsigned WinWordW = WinOffsetW - RegByteW;
 
   // per window, relative to window * WindowStride
-  localparam logic [6:0] WinArg0 = 7'h00;
-  localparam logic [6:0] WinArg1 = 7'h08;
-  localparam logic [6:0] WinLockAcq = 7'h10;
-  localparam logic [6:0] WinLockRel = 7'h18;
-  localparam logic [6:0] WinAmo = 7'h20;
-  localparam logic [6:0] WinWaitAddr = 7'h28;
-  localparam logic [6:0] WinRangeAdd = 7'h30;
-  localparam logic [6:0] WinRangeBegin = 7'h38;
-  localparam logic [6:0] WinRangeEnd = 7'h40;
-  localparam logic [6:0] WinBarrier = 7'h48;
-  localparam logic [6:0] WinStatus = 7'h50;
-  localparam logic [6:0] WinResult = 7'h58;
-  localparam logic [6:0] WinWait = 7'h60;
+  localparam logic [WinOffsetW-1:0] WinArg0 = 7'h00;
+  localparam logic [WinOffsetW-1:0] WinArg1 = 7'h08;
+  localparam logic [WinOffsetW-1:0] WinLockAcq = 7'h10;
+  localparam logic [WinOffsetW-1:0] WinLockRel = 7'h18;
+  localparam logic [WinOffsetW-1:0] WinAmo = 7'h20;
+  localparam logic [WinOffsetW-1:0] WinWaitAddr = 7'h28;
+  localparam logic [WinOffsetW-1:0] WinRangeAdd = 7'h30;
+  localparam logic [WinOffsetW-1:0] WinRangeBegin = 7'h38;
+  localparam logic [WinOffsetW-1:0] WinRangeEnd = 7'h40;
+  localparam logic [WinOffsetW-1:0] WinBarrier = 7'h48;
+  localparam logic [WinOffsetW-1:0] WinStatus = 7'h50;
+  localparam logic [WinOffsetW-1:0] WinResult = 7'h58;
+  localparam logic [WinOffsetW-1:0] WinWait = 7'h60;
 
   // page-wide registers
   localparam logic [PageAddrW-1:0] PageIrqStatus = 12'h800;
   localparam logic [PageAddrW-1:0] PageIrqEnable = 12'h808;
   localparam logic [PageAddrW-1:0] PageTileInfo = 12'h810;
+
+  // TILE_INFO fields above the tile id
+  localparam int unsigned TileInfoCountLsb = 8;
+  localparam int unsigned TileInfoCountW = 8;
+  localparam int unsigned TileInfoWindowsLsb = 16;
+  localparam int unsigned TileInfoNextLsb = 20;
+  localparam int unsigned TileInfoLimitW = 4;
 
   // launch data fields
   localparam int unsigned CmdLockAddrLsb = 0;
@@ -563,7 +573,7 @@ package cmg_pkg;
   localparam int unsigned SliceDropW = 2;
 
   // register access inside the tile agent
-  localparam int unsigned RegWordW = PageAddrW - 3;
+  localparam int unsigned RegWordW = PageAddrW - RegByteW;
 
   // window is the one-hot decode of the word's window, zero for a page register
   typedef struct packed {

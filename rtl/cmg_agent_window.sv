@@ -316,7 +316,7 @@ module cmg_agent_window
         end
 
         WinAmo: begin
-          if (misaligned || sync_beyond || amo.op > AmoCas || amo.wake == 2'd3) begin
+          if (misaligned || sync_beyond || amo.op > AmoCas || amo.wake == WakeReserved) begin
             launch_ctl.state = WinDone;
             launch_ctl.code  = StMisuse;
           end else begin

@@ -699,7 +699,7 @@ module cmg_amo_unit #(
       req_op.kind
   ) |-> cmg_sync_slice(
       req_op.sync_addr
-  ) == slice_id_i && req_op.op <= AmoCas && req_op.wake != 2'd3 &&
+  ) == slice_id_i && req_op.op <= AmoCas && req_op.wake != WakeReserved &&
       (req_op.size64 ? req_op.sync_addr[2:0] == '0 : req_op.sync_addr[1:0] == '0))
   else $error("malformed sync memory request");
 

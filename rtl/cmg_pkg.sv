@@ -198,9 +198,10 @@ package cmg_pkg;
   } cmg_amo_op_e;
 
   typedef enum logic [1:0] {
-    WakeNone = 2'd0,
-    WakeOne  = 2'd1,
-    WakeAll  = 2'd2
+    WakeNone     = 2'd0,
+    WakeOne      = 2'd1,
+    WakeAll      = 2'd2,
+    WakeReserved = 2'd3
   } cmg_wake_e;
 
   // header, common to every class
@@ -534,9 +535,10 @@ package cmg_pkg;
 
   // AMO pipeline to waiter unit, in pipeline order
   typedef enum logic [1:0] {
-    WaitOpRecord = 2'd0,
-    WaitOpWake   = 2'd1,
-    WaitOpPurge  = 2'd2
+    WaitOpRecord   = 2'd0,
+    WaitOpWake     = 2'd1,
+    WaitOpPurge    = 2'd2,
+    WaitOpReserved = 2'd3
   } cmg_wait_kind_e;
 
   typedef struct packed {

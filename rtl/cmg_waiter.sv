@@ -625,7 +625,7 @@ module cmg_waiter #(
   else $error("wake operation without a wake mode");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wait_op_valid_i |-> wait_op_i.kind != 2'd3)
+      wait_op_valid_i |-> wait_op_i.kind != WaitOpReserved)
   else $error("unknown waiter operation");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

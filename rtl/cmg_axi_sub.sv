@@ -33,6 +33,7 @@ module cmg_axi_sub
   localparam int unsigned LenW = 8;
   localparam int unsigned SizeW = 3;
   localparam int unsigned OpenW = $clog2(MaxWrites + 1);
+  localparam int unsigned LaneW = $clog2(AxiStrbW);
   localparam logic [SizeW-1:0] MaxSize = SizeW'($clog2(AxiStrbW));
   localparam logic [OpenW-1:0] OpenLimit = OpenW'(MaxWrites);
 
@@ -81,13 +82,13 @@ module cmg_axi_sub
   endfunction
 
   function automatic logic [AxiStrbW-1:0] beat_lanes(page_addr_t addr, logic [SizeW-1:0] size);
-    logic [2:0] low;
-    logic [2:0] high;
+    logic [LaneW-1:0] low;
+    logic [LaneW-1:0] high;
     logic [AxiStrbW-1:0] lanes;
-    low  = addr[2:0];
-    high = addr[2:0] | ((3'(1) << size) - 1'b1);
+    low  = addr[LaneW-1:0];
+    high = addr[LaneW-1:0] | ((LaneW'(1) << size) - 1'b1);
     for (int unsigned lane = 0; lane < AxiStrbW; lane++) begin
-      lanes[lane] = (3'(lane) >= low) && (3'(lane) <= high);
+      lanes[lane] = (LaneW'(lane) >= low) && (LaneW'(lane) <= high);
     end
     return lanes;
   endfunction

@@ -501,10 +501,11 @@ package cmg_pkg;
   localparam logic [31:0] CmgVersionValue = 32'h0000_0100;
   localparam int unsigned NackBackoffW = 16;
   localparam logic [NackBackoffW-1:0] NackBackoffReset = 16'd16;
+  localparam int unsigned LeaseLimitW = 32;
 
   // configuration, events and error records between units
   typedef struct packed {
-    logic [31:0]             lease_limit;
+    logic [LeaseLimitW-1:0]  lease_limit;
     logic                    poison_policy;
     logic [NackBackoffW-1:0] nack_backoff;
     logic [TileIdW-1:0]      err_target;
@@ -553,6 +554,9 @@ package cmg_pkg;
 
   // operations the waiter can always take once it has shown room
   localparam int unsigned WaiterSlack = 8;
+
+  // purge completion counts
+  localparam int unsigned PurgeCountW = 4;
 
   typedef enum logic [3:0] {
     ErrNone          = 4'd0,

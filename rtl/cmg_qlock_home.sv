@@ -38,7 +38,6 @@ module cmg_qlock_home #(
   localparam int unsigned OutDepth = 6;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned InFlightW = OutCountW + 1;
-  localparam int unsigned PurgeCountW = 4;
 
   typedef struct packed {
     logic               valid;

@@ -4,12 +4,12 @@ module cmg_recovery
     parameter cmg_cfg_t Cfg = CmgCfgSmall,
     parameter type req_flit_t = cmg_req_flit_t
 ) (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  logic               clear_i,
-    input  logic [TileIdW-1:0] tile_id_i,
-    input  logic [       31:0] lease_limit_i,
-    output logic               enable_o,
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   clear_i,
+    input  logic [    TileIdW-1:0] tile_id_i,
+    input  logic [LeaseLimitW-1:0] lease_limit_i,
+    output logic                   enable_o,
 
     // NEXT registers
     output logic release_all_o,

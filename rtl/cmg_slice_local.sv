@@ -19,7 +19,6 @@ module cmg_slice_local #(
   import cmg_pkg::*;
 
   localparam int unsigned OutDepth = 2;
-  localparam int unsigned PurgeCountW = 4;
 
   // every request type but PURGE has a unit, so anything else is dropped
   logic purge;

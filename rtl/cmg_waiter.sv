@@ -29,7 +29,11 @@ module cmg_waiter #(
   localparam int unsigned InCountW = $clog2(InDepth + 1);
   localparam int unsigned FullDepth = 16;
   localparam int unsigned FullCountW = $clog2(FullDepth + 1);
-  localparam int unsigned RoomW = 6;
+  localparam int unsigned KeyW = $clog2(NumKeys);
+
+  // room sum at its largest, with an arrival and an operation in the match stage
+  localparam int unsigned RoomMax = FullDepth + InDepth + 2 + WaiterSlack;
+  localparam int unsigned RoomW = $clog2(RoomMax + 1);
 
   typedef struct packed {
     logic [SyncAddrW-1:0] sync_addr;
@@ -222,7 +226,7 @@ module cmg_waiter #(
   logic [Entries-1:0] free_vec;
   logic               cand_found;
   logic [ IndexW-1:0] cand_index;
-  logic [        1:0] own_key;
+  logic [   KeyW-1:0] own_key;
   logic               own_has_tail;
 
   assign record_go = m_record && cand_valid_q;

@@ -181,11 +181,6 @@ module cmg_noc_ni
         .out_data_o (queue_out),
         .count_o    ()
     );
-
-`ifndef SYNTHESIS
-    assert property (@(posedge clk_i) disable iff (!rst_ni) queue_in_valid |-> queue_in_ready)
-    else $error("request arrived without a credit, queue full");
-`endif
   end else begin : gen_no_slice
     // a stray request is dropped and its credit returned so the router keeps going
     assign slice_req_valid_o = 1'b0;
@@ -272,6 +267,12 @@ module cmg_noc_ni
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !arrive[ClassReq] || HasSlice)
   else $error("request ejected at a node without a slice");
+
+  if (HasSlice) begin : gen_slice_queue_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        gen_slice_queue.queue_in_valid |-> gen_slice_queue.queue_in_ready)
+    else $error("request arrived without a credit, queue full");
+  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    stall_q[StreamSliceReq] |-> slice_req_valid_o && slice_req_o == slice_req_q)

@@ -3,7 +3,7 @@ module cmg_range_compare
   import cmg_range_pkg::*;
 #(
     parameter cmg_cfg_t Cfg = CmgCfgSmall,
-    parameter type issue_t = logic,
+    parameter type issue_t = range_issue_t,
     parameter int unsigned Entries = Cfg.range_entries
 ) (
     input  logic                                 clk_i,

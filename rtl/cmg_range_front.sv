@@ -4,9 +4,9 @@ module cmg_range_front
 #(
     parameter cmg_cfg_t Cfg = CmgCfgSmall,
     parameter type req_flit_t = cmg_req_flit_t,
-    parameter type request_t = logic,
-    parameter type op_t = logic,
-    parameter type issue_t = logic,
+    parameter type request_t = range_request_t,
+    parameter type op_t = range_op_t,
+    parameter type issue_t = range_issue_t,
     parameter int unsigned OutDepth = 4,
     parameter int unsigned Domains = Cfg.range_domains,
     parameter int unsigned DomW = Domains > 1 ? $clog2(Domains) : 1,

@@ -56,7 +56,7 @@ module cmg_slice_local #(
   rsp_flit_t answer;
   cmg_rsp_t  payload;
 
-  assign req_ready_o  = !purge || out_ready && all_passed;
+  assign req_ready_o  = !purge || (out_ready && all_passed);
   assign push         = req_valid_i && req_ready_o && purge;
   assign purge_finish = push;
 

@@ -198,9 +198,10 @@ package cmg_pkg;
   } cmg_amo_op_e;
 
   typedef enum logic [1:0] {
-    WakeNone = 2'd0,
-    WakeOne  = 2'd1,
-    WakeAll  = 2'd2
+    WakeNone     = 2'd0,
+    WakeOne      = 2'd1,
+    WakeAll      = 2'd2,
+    WakeReserved = 2'd3
   } cmg_wake_e;
 
   // header, common to every class
@@ -398,26 +399,36 @@ package cmg_pkg;
   // command page, byte offsets within the 4 KiB page
   localparam int unsigned PageAddrW = 12;
   localparam int unsigned WindowStride = 'h80;
+  localparam int unsigned WinOffsetW = $clog2(WindowStride);
+  localparam int unsigned RegByteW = $clog2(DataW / 8);
+  localparam int unsigned WinWordW = WinOffsetW - RegByteW;
 
   // per window, relative to window * WindowStride
-  localparam logic [6:0] WinArg0 = 7'h00;
-  localparam logic [6:0] WinArg1 = 7'h08;
-  localparam logic [6:0] WinLockAcq = 7'h10;
-  localparam logic [6:0] WinLockRel = 7'h18;
-  localparam logic [6:0] WinAmo = 7'h20;
-  localparam logic [6:0] WinWaitAddr = 7'h28;
-  localparam logic [6:0] WinRangeAdd = 7'h30;
-  localparam logic [6:0] WinRangeBegin = 7'h38;
-  localparam logic [6:0] WinRangeEnd = 7'h40;
-  localparam logic [6:0] WinBarrier = 7'h48;
-  localparam logic [6:0] WinStatus = 7'h50;
-  localparam logic [6:0] WinResult = 7'h58;
-  localparam logic [6:0] WinWait = 7'h60;
+  localparam logic [WinOffsetW-1:0] WinArg0 = 7'h00;
+  localparam logic [WinOffsetW-1:0] WinArg1 = 7'h08;
+  localparam logic [WinOffsetW-1:0] WinLockAcq = 7'h10;
+  localparam logic [WinOffsetW-1:0] WinLockRel = 7'h18;
+  localparam logic [WinOffsetW-1:0] WinAmo = 7'h20;
+  localparam logic [WinOffsetW-1:0] WinWaitAddr = 7'h28;
+  localparam logic [WinOffsetW-1:0] WinRangeAdd = 7'h30;
+  localparam logic [WinOffsetW-1:0] WinRangeBegin = 7'h38;
+  localparam logic [WinOffsetW-1:0] WinRangeEnd = 7'h40;
+  localparam logic [WinOffsetW-1:0] WinBarrier = 7'h48;
+  localparam logic [WinOffsetW-1:0] WinStatus = 7'h50;
+  localparam logic [WinOffsetW-1:0] WinResult = 7'h58;
+  localparam logic [WinOffsetW-1:0] WinWait = 7'h60;
 
   // page-wide registers
   localparam logic [PageAddrW-1:0] PageIrqStatus = 12'h800;
   localparam logic [PageAddrW-1:0] PageIrqEnable = 12'h808;
   localparam logic [PageAddrW-1:0] PageTileInfo = 12'h810;
+
+  // TILE_INFO fields above the tile id
+  localparam int unsigned TileInfoCountLsb = 8;
+  localparam int unsigned TileInfoCountW = 8;
+  localparam int unsigned TileInfoWindowsLsb = 16;
+  localparam int unsigned TileInfoNextLsb = 20;
+  localparam int unsigned TileInfoLimitW = 4;
 
   // launch data fields
   localparam int unsigned CmdLockAddrLsb = 0;
@@ -465,31 +476,42 @@ package cmg_pkg;
   localparam logic [ApbAddrW-1:0] CsrCounterClear = 12'h080;
   localparam logic [ApbAddrW-1:0] CsrSliceBase = 12'h100;
   localparam int unsigned CsrSliceStride = 'h40;
+  localparam int unsigned CsrSliceOffsetW = $clog2(CsrSliceStride);
 
   // per slice counters, relative to CsrSliceBase + slice * CsrSliceStride
-  localparam logic [5:0] CntAcq = 6'h00;
-  localparam logic [5:0] CntAcqContended = 6'h04;
-  localparam logic [5:0] CntRangeBlocked = 6'h08;
-  localparam logic [5:0] CntAmo = 6'h0C;
-  localparam logic [5:0] CntWait = 6'h10;
-  localparam logic [5:0] CntBarrier = 6'h14;
-  localparam logic [5:0] CntWaitSumLo = 6'h18;
-  localparam logic [5:0] CntWaitSumHi = 6'h1C;
-  localparam logic [5:0] CntWaitMax = 6'h20;
+  localparam logic [CsrSliceOffsetW-1:0] CntAcq = 6'h00;
+  localparam logic [CsrSliceOffsetW-1:0] CntAcqContended = 6'h04;
+  localparam logic [CsrSliceOffsetW-1:0] CntRangeBlocked = 6'h08;
+  localparam logic [CsrSliceOffsetW-1:0] CntAmo = 6'h0C;
+  localparam logic [CsrSliceOffsetW-1:0] CntWait = 6'h10;
+  localparam logic [CsrSliceOffsetW-1:0] CntBarrier = 6'h14;
+  localparam logic [CsrSliceOffsetW-1:0] CntWaitSumLo = 6'h18;
+  localparam logic [CsrSliceOffsetW-1:0] CntWaitSumHi = 6'h1C;
+  localparam logic [CsrSliceOffsetW-1:0] CntWaitMax = 6'h20;
+
+  // BUILD and INIT_STATUS fields
+  localparam int unsigned BuildTileW = 8;
+  localparam int unsigned BuildMeshW = 4;
+  localparam int unsigned BuildSliceW = 4;
+  localparam int unsigned InitLockTables = 0;
+  localparam int unsigned InitSyncMemory = 1;
+  localparam int unsigned InitStatusW = 2;
 
   localparam logic [31:0] CmgIdValue = 32'h434D_4753;
   localparam logic [31:0] CmgVersionValue = 32'h0000_0100;
-  localparam logic [15:0] NackBackoffReset = 16'd16;
+  localparam int unsigned NackBackoffW = 16;
+  localparam logic [NackBackoffW-1:0] NackBackoffReset = 16'd16;
+  localparam int unsigned LeaseLimitW = 32;
 
   // configuration, events and error records between units
   typedef struct packed {
-    logic [31:0]          lease_limit;
-    logic                 poison_policy;
-    logic [15:0]          nack_backoff;
-    logic [TileIdW-1:0]   err_target;
-    logic [SyncAddrW-1:0] ecc_addr;
-    logic [71:0]          ecc_mask;
-    logic                 ecc_arm;
+    logic [LeaseLimitW-1:0]  lease_limit;
+    logic                    poison_policy;
+    logic [NackBackoffW-1:0] nack_backoff;
+    logic [TileIdW-1:0]      err_target;
+    logic [SyncAddrW-1:0]    ecc_addr;
+    logic [71:0]             ecc_mask;
+    logic                    ecc_arm;
   } cmg_csr_cfg_t;
 
   // wait-time samples, one lane per measuring unit
@@ -514,9 +536,10 @@ package cmg_pkg;
 
   // AMO pipeline to waiter unit, in pipeline order
   typedef enum logic [1:0] {
-    WaitOpRecord = 2'd0,
-    WaitOpWake   = 2'd1,
-    WaitOpPurge  = 2'd2
+    WaitOpRecord   = 2'd0,
+    WaitOpWake     = 2'd1,
+    WaitOpPurge    = 2'd2,
+    WaitOpReserved = 2'd3
   } cmg_wait_kind_e;
 
   typedef struct packed {
@@ -531,6 +554,9 @@ package cmg_pkg;
 
   // operations the waiter can always take once it has shown room
   localparam int unsigned WaiterSlack = 8;
+
+  // purge completion counts
+  localparam int unsigned PurgeCountW = 4;
 
   typedef enum logic [3:0] {
     ErrNone          = 4'd0,
@@ -548,8 +574,12 @@ package cmg_pkg;
     logic [LockAddrW-1:0] addr;
   } cmg_err_rec_t;
 
+  // error log occupancy and drops, and the drops of one slice in one cycle
+  localparam int unsigned LogCountW = 8;
+  localparam int unsigned SliceDropW = 2;
+
   // register access inside the tile agent
-  localparam int unsigned RegWordW = PageAddrW - 3;
+  localparam int unsigned RegWordW = PageAddrW - RegByteW;
 
   // window is the one-hot decode of the word's window, zero for a page register
   typedef struct packed {

@@ -74,6 +74,7 @@ module cmg_ref_model #(
   typedef struct {
     logic [1:0]  resp;
     int unsigned windows[$];
+    int unsigned launches[$];
   } b_expect_t;
 
   // lock poison values
@@ -91,6 +92,8 @@ module cmg_ref_model #(
   logic [DataW-1:0] arg[NumTiles][NumWindows][2];
   logic [DataW-1:0] arg_prev[NumTiles][NumWindows][2];
   longint unsigned settle_cycle[NumTiles][NumWindows];
+  window_t launch_before[NumTiles][NumWindows];
+  longint unsigned launch_b_cycle[NumTiles][NumWindows];
   logic [IrqW-1:0] irq_enable[NumTiles];
   logic [IrqW-1:0] irq_doorbell[NumTiles];
   longint unsigned irq_change_cycle[NumTiles];
@@ -114,6 +117,7 @@ module cmg_ref_model #(
   burst_t ar_open[NumTiles][$];
   b_expect_t b_queue[NumTiles][$];
   int unsigned b_windows[NumTiles][$];
+  int unsigned b_launches[NumTiles][$];
   int tile_reset_countdown[NumTiles];
   bit tile_in_reset[NumTiles];
 
@@ -288,6 +292,9 @@ module cmg_ref_model #(
     if (now.state == WinCollect && offset != WinRangeAdd && offset != WinRangeBegin) return 1'b1;
 
     win[t][w].launch_cycle = cycle;
+    launch_before[t][w] = now;
+    launch_b_cycle[t][w] = Never;
+    b_launches[t].push_back(w);
     amo_window_launch(t, w);
     case (offset)
       WinLockAcq: begin
@@ -395,6 +402,19 @@ module cmg_ref_model #(
     endcase
   endfunction
 
+  // There is no order between a read and a launch whose B it did not wait for, so such a read
+  // can show the window as it was before the launch.
+  function automatic bit shows_before_launch(int unsigned t, int unsigned w, logic [5:0] value,
+                                             bit wait_read, bit irq, longint unsigned ar_cycle);
+    logic [5:0] options[$];
+    if (ar_cycle > launch_b_cycle[t][w]) return 1'b0;
+    status_options(launch_before[t][w], options, wait_read, irq);
+    foreach (options[i]) begin
+      if (options[i] == value) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit irq_possible(int unsigned t, longint unsigned since);
     return (irq_enable[t] & (irq_doorbell[t] | lease_irq(t) |
                              (errlog_possible != 0 ? 3'b010 : 3'b000))) != 0 ||
@@ -408,9 +428,11 @@ module cmg_ref_model #(
     bit ok = 1'b0;
     bit current = 1'b0;
     bit irq = irq_possible(t, ar_cycle);
+    bit earlier = shows_before_launch(t, w, data[5:0], wait_read, irq, ar_cycle);
     window_t state = win[t][w];
     if (data[63:6] != 0) fail($sformatf("tile %0d window %0d STATUS upper bits %s", t, w, hex(data)));
     if (state.state == WinLoose) begin
+      if (earlier) return;
       if (data[3:0] == StOk && data[5]) begin
         win[t][w].state = WinPending;
         lock_waiters[state.lock].push_back(t * NumWindows + w);
@@ -430,14 +452,16 @@ module cmg_ref_model #(
     foreach (options[i]) begin
       if (options[i] == data[5:0]) ok = 1'b1;
     end
-    if (!ok) begin
+    if (!ok && !earlier) begin
       fail($sformatf("tile %0d window %0d %s read %s, model state %0d code %0d", t, w,
                      wait_read ? "WAIT" : "STATUS", hex(data[5:0]), state.state, state.code));
       return;
     end
-    // A read that raced a launch and shows only the state before it says nothing about the
-    // launch. Taken as its outcome, an IDLE would end a pending AMO with code 0.
-    if (!current) return;
+    // A value that the window also showed before a racing launch is no outcome of that launch,
+    // and a later read decides it. Taken as the outcome, an IDLE would end a pending AMO with
+    // code 0, and an OK left by the previous AMO would give the new one a final cycle that can
+    // be too early for the serial order check of its word.
+    if (!current || earlier) return;
     if (state.state == WinPending && state.op == OpRange) begin
       range_prompt_check(t, w, data[3:0], wait_read, ar_cycle);
     end
@@ -531,6 +555,8 @@ module cmg_ref_model #(
       arg[t][w] = '{default: '0};
       arg_prev[t][w] = '{default: '0};
       settle_cycle[t][w] = 0;
+      launch_before[t][w] = win[t][w];
+      launch_b_cycle[t][w] = 0;
     end
     irq_enable[t] = '0;
     irq_doorbell[t] = '0;
@@ -540,6 +566,8 @@ module cmg_ref_model #(
     w_early[t].delete();
     ar_open[t].delete();
     b_queue[t].delete();
+    b_windows[t].delete();
+    b_launches[t].delete();
   endfunction
 
   function automatic void reset_all();
@@ -550,6 +578,8 @@ module cmg_ref_model #(
         arg[t][w] = '{default: '0};
         arg_prev[t][w] = '{default: '0};
         settle_cycle[t][w] = 0;
+        launch_before[t][w] = win[t][w];
+        launch_b_cycle[t][w] = 0;
         grants_of_window[t][w] = 0;
       end
       irq_enable[t] = '0;
@@ -560,6 +590,8 @@ module cmg_ref_model #(
       w_early[t].delete();
       ar_open[t].delete();
       b_queue[t].delete();
+      b_windows[t].delete();
+      b_launches[t].delete();
       tile_reset_countdown[t] = -1;
       tile_in_reset[t] = 1'b0;
     end
@@ -605,8 +637,9 @@ module cmg_ref_model #(
     aw_open[t][0].beat++;
     if (w.last) begin
       b_queue[t].push_back('{resp: aw_open[t][0].error ? AxiRespSlvErr : AxiRespOkay,
-                             windows: b_windows[t]});
+                             windows: b_windows[t], launches: b_launches[t]});
       b_windows[t].delete();
+      b_launches[t].delete();
       void'(aw_open[t].pop_front());
     end
   endfunction
@@ -675,6 +708,7 @@ module cmg_ref_model #(
               fail($sformatf("tile %0d B resp %0d, expected %0d", t, rsp.b.resp, expect_b.resp));
             end
             foreach (expect_b.windows[i]) settle_cycle[t][expect_b.windows[i]] = cycle;
+            foreach (expect_b.launches[i]) launch_b_cycle[t][expect_b.launches[i]] = cycle;
           end
         end
 

@@ -546,6 +546,7 @@ module tb_top #(
   `include "tests/top_amo.svh"
   `include "tests/top_mixed.svh"
   `include "tests/top_lock_table.svh"
+  `include "tests/top_read_race.svh"
 
   task automatic group_test(string name);
 `ifdef TOP_RANGE
@@ -631,6 +632,7 @@ module tb_top #(
       "top_axi_other_transfer_open": test_axi_other_transfer_open();
       "top_random_locks_reduced": test_random_locks_reduced();
 `endif
+      "top_read_race": test_read_race();
       default: group_test(test_name);
     endcase
     repeat (20) @(posedge clk);

@@ -310,7 +310,8 @@ failing CI.
 | mutant split | rule not met | 14 of the 30 rows are in control logic and 16 in data paths, one short of half, because the draws of dv/mutants/draws.sh asked for 14 control lines in all. Draws only add rows and the table holds 30, so the split stays |
 | CI CPU time | missed target at the first attempt | 9,583 s (160 minutes) of CPU in the last rehearsal, against the 150 minutes that leave a machine with 2 cores a margin inside the 120-minute limit, down from 184 minutes. On 2 cores the run would need at least 80 minutes, and the estimate with its longest runs is 90 to 100. The wall time, 35 minutes on 8 cores, meets the 45-minute target but not the 30-minute aim. The top_large build (1,323 s of CPU for 405 MB of C++) and the mutant copies' builds are the largest parts left |
 | top-level test builds | CI time | Verilator 5.052 writes every scheduled function once per instance, so the C++ of top_small is 136 MB, of which the tile agents take 34 MB and the slices 27 MB. Its hierarchical mode stops with an internal error on the type parameters. The top-level builds now compile in 4 jobs, which cut the peak memory of top_small from 3.06 to 1.82 GB |
-| model_read_racing_launch | model weakness | a STATUS or WAIT read presented beside a launch on the same window, before its B, can show the window before or after the launch. The reference model ignores a value that fits only the earlier state, but takes a value that fits both the earlier state and an outcome of the launch as the launch's outcome, which can over-constrain the serial order check of the word. Found by reading the model, and no run has shown it |
+| model_read_racing_relaunch | model weakness | when a window is launched again before the B of its earlier launch, the reference model keeps only the state before the last launch, so it can reject a value from an earlier state or take an ambiguous value as the last launch's outcome. No test presents such writes. Found by reading the model |
+| model_read_racing_writes | model weakness | with two writes to one window open at once, the reference model ends the race of an ARG0, ARG1 or STATUS read at the first B, so a read between the two B responses that shows the older value fails. No test presents such writes. Found by reading the model |
 | interrupt status bit 1 | behaviour to note | the error bit is set in every cycle the error log is non-empty, so writing 1 clears it only once the log is empty |
 
 Weaknesses found by reading or by the benches, not yet covered:

@@ -293,6 +293,10 @@ Top-level tests
      - Mixed random traffic of every operation with backpressure and gated cores, and each reset alone in it.
    * - top_counters_all, top_counters_wait_sum
      - Every per-slice counter against the model after mixed traffic, and WAIT_SUM read under traffic.
+   * - top_read_race
+     - STATUS and WAIT reads presented in the same cycle as an AMO launch on a window left OK, with a racing SWAP from another tile, both RESULT values checked against the two serial orders.
+   * - top_probe_nack_pass, top_probe_launch_order, top_probe_poison_race, top_probe_doorbell_clear
+     - An ACQ granted past a tile in NACK backoff, one tile's AMOs and WAITs on one word kept in launch order, the poison bit of a release racing an ACQ on both the home and the forward path, and a doorbell swept against a clear of IRQ_STATUS.
 
 Cover points
 ============

@@ -17,9 +17,14 @@ YOSYS ?= yosys
 # so the top-level C++ holds one copy of the tile agent and router per tile and one of
 # the slice per slice. Hierarchical verilation, which would share one copy, stops with
 # an internal error on the tile agent's type parameters, and the NI and slice have them too.
+# With OPT_SLOW equal to OPT_FAST the slow precompiled header would be the same file as the
+# fast one, so it is linked to it rather than compiled again. The rule is a pattern rule
+# because make reads --eval before Verilator's makefile and would take an explicit target
+# as the default goal.
 SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
             --x-assign unique --x-initial unique -O2 --build-jobs 2 --unroll-count 8 \
-            -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+            -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+            -MAKEFLAGS "'--eval=%.slow.gch: %.fast.gch; ln -f \$$< \$$@'"
 
 # Verilator joins its C++ files into as many groups as --build-jobs, unless OUTPUT_GROUPS
 # is set. The mutant copies set 0, so that each file compiles alone and the compiler

@@ -27,14 +27,13 @@ SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
             -MAKEFLAGS "'--eval=%.slow.gch: %.fast.gch; ln -f \$$< \$$@'"
 
 # Verilator joins its C++ files into as many groups as --build-jobs, unless OUTPUT_GROUPS
-# is set. The mutant copies set 0, so that each file compiles alone and the compiler
-# cache serves every file but those of the changed module.
+# is set (0 compiles each file alone)
 OUTPUT_GROUPS ?=
 ifneq ($(OUTPUT_GROUPS),)
 GROUP_FLAGS = --output-groups $(OUTPUT_GROUPS)
 endif
 
-# line coverage and cover points in every test build, off for the mutant copies;
+# line coverage and cover points in every build, the mutant copies included, and
 # dv/coverage/coverage.vlt turns line coverage off for the testbenches
 COVERAGE ?= 1
 ifeq ($(COVERAGE),1)
@@ -124,8 +123,11 @@ formal:
 	FORMAL_JOBS=$(FORMAL_JOBS) bash dv/formal/run.sh $(BUILD)/formal
 
 # planted one-line faults of the enabled units, each on a copy of the RTL
+# The copies build with the flags of the test builds, so that the compiler cache that
+# the test builds filled serves every file a fault leaves alone. Coverage slows the
+# waiter bench's runs by about a third, less than the compiles that this saves there.
 mutants:
-	COVERAGE=0 bash dv/mutants/run.sh
+	bash dv/mutants/run.sh
 
 # outside CI: stock synthesis of a whole build, each module once, timed by OpenSTA at the slow corner
 SYNTH_TOP ?= cmg_large

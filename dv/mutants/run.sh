@@ -40,7 +40,7 @@ run_one() {
   fi
   build=$(awk '{print $2}' <<< "$tline")
   args=$(cut -d' ' -f3- <<< "$tline" | sed -e "s/^$build\$//")
-  if ! make -C "$dir" "build-$build" BUILD="$dir/build" OUTPUT_GROUPS=0 > "$log" 2>&1; then
+  if ! make -C "$dir" "build-$build" BUILD="$dir/build" > "$log" 2>&1; then
     echo "$id no-build"
     return
   fi

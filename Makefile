@@ -21,9 +21,13 @@ YOSYS ?= yosys
 # fast one, so it is linked to it rather than compiled again. The rule is a pattern rule
 # because make reads --eval before Verilator's makefile and would take an explicit target
 # as the default goal.
+# Neither the Verilator runtime nor the generated C++ throws or catches, so -fno-exceptions
+# changes no result. It cuts gcc's time for the tb_top coroutine file by about 30 percent,
+# because gcc lowers the cleanup regions of a coroutine in time that grows faster than
+# its size.
 SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
             --x-assign unique --x-initial unique -O2 --build-jobs 2 --unroll-count 8 \
-            -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+            -CFLAGS -fno-exceptions -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
             -MAKEFLAGS "'--eval=%.slow.gch: %.fast.gch; ln -f \$$< \$$@'"
 
 # Verilator joins its C++ files into as many groups as --build-jobs, unless OUTPUT_GROUPS

@@ -31,7 +31,9 @@ SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
             -MAKEFLAGS "'--eval=%.slow.gch: %.fast.gch; ln -f \$$< \$$@'"
 
 # Verilator joins its C++ files into as many groups as --build-jobs, unless OUTPUT_GROUPS
-# is set (0 compiles each file alone)
+# is set (0 compiles each file alone). The benches of the planted faults set
+# --output-groups 0 in their builds.lst lines, so that a fault's copy recompiles only
+# the files that its fault changed and takes the rest from the compiler cache.
 OUTPUT_GROUPS ?=
 ifneq ($(OUTPUT_GROUPS),)
 GROUP_FLAGS = --output-groups $(OUTPUT_GROUPS)

@@ -17,19 +17,29 @@ YOSYS ?= yosys
 # so the top-level C++ holds one copy of the tile agent and router per tile and one of
 # the slice per slice. Hierarchical verilation, which would share one copy, stops with
 # an internal error on the tile agent's type parameters, and the NI and slice have them too.
+# With OPT_SLOW equal to OPT_FAST the slow precompiled header would be the same file as the
+# fast one, so it is linked to it rather than compiled again. The rule is a pattern rule
+# because make reads --eval before Verilator's makefile and would take an explicit target
+# as the default goal.
+# Neither the Verilator runtime nor the generated C++ throws or catches, so -fno-exceptions
+# changes no result. It cuts gcc's time for the tb_top coroutine file by about 30 percent,
+# because gcc lowers the cleanup regions of a coroutine in time that grows faster than
+# its size.
 SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
             --x-assign unique --x-initial unique -O2 --build-jobs 2 --unroll-count 8 \
-            -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+            -CFLAGS -fno-exceptions -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+            -MAKEFLAGS "'--eval=%.slow.gch: %.fast.gch; ln -f \$$< \$$@'"
 
 # Verilator joins its C++ files into as many groups as --build-jobs, unless OUTPUT_GROUPS
-# is set. The mutant copies set 0, so that each file compiles alone and the compiler
-# cache serves every file but those of the changed module.
+# is set (0 compiles each file alone). The benches of the planted faults set
+# --output-groups 0 in their builds.lst lines, so that a fault's copy recompiles only
+# the files that its fault changed and takes the rest from the compiler cache.
 OUTPUT_GROUPS ?=
 ifneq ($(OUTPUT_GROUPS),)
 GROUP_FLAGS = --output-groups $(OUTPUT_GROUPS)
 endif
 
-# line coverage and cover points in every test build, off for the mutant copies;
+# line coverage and cover points in every build, the mutant copies included, and
 # dv/coverage/coverage.vlt turns line coverage off for the testbenches
 COVERAGE ?= 1
 ifeq ($(COVERAGE),1)
@@ -119,8 +129,11 @@ formal:
 	FORMAL_JOBS=$(FORMAL_JOBS) bash dv/formal/run.sh $(BUILD)/formal
 
 # planted one-line faults of the enabled units, each on a copy of the RTL
+# The copies build with the flags of the test builds, so that the compiler cache that
+# the test builds filled serves every file a fault leaves alone. Coverage slows the
+# waiter bench's runs by about a third, less than the compiles that this saves there.
 mutants:
-	COVERAGE=0 bash dv/mutants/run.sh
+	bash dv/mutants/run.sh
 
 # outside CI: stock synthesis of a whole build, each module once, timed by OpenSTA at the slow corner
 SYNTH_TOP ?= cmg_large

@@ -828,8 +828,8 @@ build error or a wall-clock time-out is not a kill. A survivor gets a new
 test or a proof of equivalence (``dv/mutants/equivalent.tsv`` names the
 command that proves it), and at most two are waived in
 ``dv/mutants/waivers.tsv`` with a reason. Of the 30 rows, 14 fall in
-control logic and 16 in data paths, one short of half, because the shares
-of the later draws were set from a miscount of the earlier ones.
+control logic and 16 in data paths, one short of half, because the draws
+asked for 14 control lines in all.
 
 make pnr and make synth run for a release.
 
@@ -842,9 +842,10 @@ quarter of them run the proofs beside the tests. Every C++ compile goes
 through ccache, with a cache that lives in a temporary folder for one run,
 so the Verilator runtime is compiled once for each set of flags and a mutant
 copy recompiles only the files that its fault changed. To that end the
-mutant copies compile every generated file on its own
-(``OUTPUT_GROUPS=0``), and the first mutant of each testbench runs before
-the others. The run ends with the CPU time of each step, the wall time, the
+mutant copies build with the flags of the test builds, and the builds of
+the benches that the mutant table names compile every generated file on its
+own (``--output-groups 0`` in their ``builds.lst`` lines). The first mutant
+of each testbench runs before the others. The run ends with the CPU time of each step, the wall time, the
 core count and the total CPU time.
 
 Status

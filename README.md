@@ -187,27 +187,27 @@ module and times the whole netlist. It gives 50,433 cells and +294.7 ps, with
 the worst path from tile_clear_i into the NEXT registers.
 
 `make synth` runs with `SYNTH_ARGS=-noabc` and the flow's one-pass ABC area
-script, with 2 jobs (`SYNTH_JOBS`). cmg_small was synthesized on the RTL of
-this release, and cmg_large on the RTL before the range home's answer queue
-became its own module, before the register block's PSLVERR change, the slice
-split, the range home split and the NEXT registers' node change, so its
-column describes that older RTL. Every job has positive setup slack at the
-slow corner.
+script, with 2 jobs (`SYNTH_JOBS`). Both builds were synthesized on the RTL
+of this release, and every job has positive setup slack at the slow corner.
 
-| module | cmg_small cells | slack | cmg_large cells (older RTL) | slack |
+| module | cmg_small cells | slack | cmg_large cells | slack |
 |---|---|---|---|---|
-| top glue | 59,220 | +1,233.8 ps | 232,972 | +1,244.0 ps |
-| cmg_tile_agent | 16 x 49,941 | +285.2 ps | 64 x 50,799 | +285.2 ps |
+| top glue | 59,220 | +1,233.8 ps | 235,492 | +1,244.0 ps |
+| cmg_tile_agent | 16 x 49,289 | +285.1 ps | 64 x 49,928 | +285.2 ps |
 | cmg_noc_router | 16 x 40,645 | +995.2 ps | 64 x 40,645 | +995.2 ps |
-| cmg_range_home | 2 x 290,000 | +388.4 ps | 8 x 284,080 | +421.8 ps |
+| cmg_range_home | 2 x 290,000 | +388.4 ps | 8 x 289,997 | +388.4 ps |
 | cmg_waiter | 2 x 142,510 | +990.1 ps | 8 x 142,949 | +959.4 ps |
 | cmg_barrier | 2 x 21,013 | +663.7 ps | 8 x 49,292 | +563.4 ps |
 | cmg_amo_unit | 2 x 15,593 | +442.9 ps | 8 x 15,611 | +442.9 ps |
 | cmg_qlock_home | 2 x 11,146 | +954.3 ps | 8 x 11,280 | +954.3 ps |
 | cmg_recovery_log | 10,385 | +964.2 ps | 26,432 | +764.5 ps |
-| cmg_csr | 10,316 | +214.7 ps | 38,267 | +198.2 ps |
-| whole build | 2,489,777 | +214.7 ps | 10,175,613 | +198.2 ps |
-| wall time | 11 min 14 s, on an 8-core machine shared with a layout | | 44 min, shared | |
+| cmg_csr | 10,316 | +214.7 ps | 38,203 | +233.7 ps |
+| whole build | 2,479,345 | +214.7 ps | 10,169,661 | +233.7 ps |
+| wall time | 23 min 23 s | | 24 min 9 s | |
+
+Both runs shared an 8-core machine with two layouts, so their wall times
+are longer than on an idle machine (11 min 14 s for cmg_small in an earlier
+run). Each used at most 1.0 GB in one process.
 
 Layouts by `make pnr`, read by `syn/orfs/pnr_report.py` (slack in ps). A
 unit passes with every net routed, no router DRC violation, no negative slack
@@ -303,7 +303,6 @@ failing CI.
 |---|---|---|
 | make pnr | layouts not finished | the units in the layout table marked met pass every check. cmg_agent_window, cmg_amo_unit, cmg_waiter and cmg_range_home have no finished layout. A detailed route of the whole router peaked at 14.7 GB, so one such route runs at a time on a 24 GB machine. cmg_agent_window's second run was stopped by the out-of-memory killer in synthesis beside the router's first run, whose own detailed route was killed the same way. The AMO unit's first run was killed in detailed routing and it has not run again. The waiter and the range home (reduced preset, range home after its split) reached detailed routing and waited there for memory, and had not finished when this release was written. No release is tagged |
 | gate-level test of the whole netlist | not run, one tile node and one slice node instead | Icarus stopped at its 8 GB limit after 1 min 41 s compiling the 2.47 million-cell netlist of cmg_small, and about 27 GB would be needed. The gate-level run through one tile node and one slice node is described below the layout table |
-| make synth of cmg_large | older RTL | cmg_large was last synthesized before the range home's answer queue became its own module, the PSLVERR change of cmg_csr, the slice and range home splits and the NEXT registers' node change, and was not rerun on this release for the session's time; cmg_small was |
 | range home proofs | bounded | range_overlap, range_group and range_order are bounded at 16, 14 and 15 cycles, which reach a two-item grant and a refused overlap but neither a wake pass nor the capacity block. The range bench checks these with the same properties as concurrent SVA and with its own model, and the top-level tests with the reference model |
 | waiter proofs | smaller table | waiter_answer and waiter_wake_order close by k-induction on a 4-entry table. At 8 and 32 entries they did not finish in seven minutes. The concurrent SVA of the same properties runs at full size in the waiter bench. Every recorded WAIT answered at least once (a liveness property) is not proved |
 | M29 | waived mutant | the extra loop pass reads an out-of-range bank entry, which Verilator returns as the in-range one, so no simulation can kill it, and eqy cannot prove it through the X. The reason is in `dv/mutants/waivers.tsv` |

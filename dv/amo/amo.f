@@ -1,3 +1,4 @@
++incdir+dv/common
 rtl/cmg_pkg.sv
 rtl/cmg_amo_pkg.sv
 rtl/cmg_fifo.sv

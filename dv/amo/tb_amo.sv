@@ -13,18 +13,7 @@ module tb_amo #(
   localparam int unsigned SweepCycles = Words < 128 ? Words : 128;
   localparam int unsigned CodeBits = 72;
 
-  // clock, reset and watchdog
-  logic   clk;
-  logic   rst_n;
-  longint cycle;
-  longint watchdog_limit;
-  string  test_name;
-  int     seed;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `include "cmg_unit_tb.svh"
 
   // device under test
   logic             req_valid;
@@ -70,18 +59,6 @@ module tb_amo #(
       .err_valid_o    (err_valid),
       .err_o          (err_rec)
   );
-
-  task automatic fail(string reason);
-    $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
-    $fatal(1, "TEST FAILED: %s", reason);
-  endtask
-
-  function automatic cmg_node_t node_of(int tile);
-    cmg_node_t node;
-    node.x = CoordW'(tile % Cfg.mesh_x);
-    node.y = CoordW'(tile / Cfg.mesh_x);
-    return node;
-  endfunction
 
   function automatic logic [SyncAddrW-1:0] sync_addr_of(int word, bit half);
     return SyncAddrW'(SliceId * 16384 + word * 8 + (half ? 4 : 0));
@@ -336,8 +313,7 @@ module tb_amo #(
   function automatic cmg_req_flit_t make_req(cmg_msg_e mtype, int tile, int tag, int word, bit half,
                                              bit size64, cmg_amo_op_e op, cmg_wake_e wake,
                                              logic [63:0] operand, logic [63:0] compare);
-    cmg_req_flit_t flit;
-    cmg_amo_req_t  amo;
+    cmg_amo_req_t amo;
     amo = '0;
     amo.sync_addr = sync_addr_of(alias_of(word), size64 ? 1'b0 : half);
     amo.op = op;
@@ -345,13 +321,7 @@ module tb_amo #(
     amo.wake = wake;
     amo.operand = operand;
     amo.compare = compare;
-    flit = '0;
-    flit.hdr.mtype = mtype;
-    flit.hdr.dst = SliceNode;
-    flit.hdr.src = TileIdW'(tile);
-    flit.hdr.tag = TagW'(tag);
-    flit.payload = amo;
-    return flit;
+    return request_flit(mtype, tile, tag, amo);
   endfunction
 
   task automatic send_amo(int word, bit half, bit size64, cmg_amo_op_e op,
@@ -624,13 +594,6 @@ module tb_amo #(
   end
 
   // test helpers
-
-  task automatic reset_dut();
-    rst_n = 1'b0;
-    repeat (5) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
-  endtask
 
   task automatic wait_init();
     longint start;
@@ -1069,13 +1032,7 @@ module tb_amo #(
   // main
 
   initial begin
-    if (!$value$plusargs("test=%s", test_name)) begin
-      test_name = "amo_ops";
-    end
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    void'($urandom(seed));
+    read_test_args("amo_ops");
     watchdog_limit = 400000;
     gap_percent = 0;
     ready_percent = 100;
@@ -1092,7 +1049,7 @@ module tb_amo #(
     model_clear();
     $display("- test %s seed %0d", test_name, seed);
 
-    reset_dut();
+    pulse_reset(5);
     if (test_name == "amo_sweep") begin
       test_sweep();
     end else begin

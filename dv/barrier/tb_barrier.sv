@@ -13,18 +13,7 @@ module tb_barrier #(
   localparam int unsigned FirstBarrier = SliceId * BarriersPerSlice;
   localparam int unsigned SingleLatency = 3;
 
-  // clock, reset and watchdog
-  logic   clk;
-  logic   rst_n;
-  longint cycle;
-  longint watchdog_limit;
-  string  test_name;
-  int     seed;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `include "cmg_unit_tb.svh"
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -61,23 +50,6 @@ module tb_barrier #(
       .purge_done_o(purge_done),
       .event_o     (unit_event)
   );
-
-  task automatic fail(string reason);
-    $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
-    $fatal(1, "TEST FAILED: %s", reason);
-  endtask
-
-  // tile t sits at x = t mod mesh_x, y = t / mesh_x
-  function automatic cmg_node_t node_of(int tile);
-    cmg_node_t node;
-    node.x = CoordW'(tile % Cfg.mesh_x);
-    node.y = CoordW'(tile / Cfg.mesh_x);
-    return node;
-  endfunction
-
-  function automatic int tile_of(cmg_node_t node);
-    return int'(node.y) * Cfg.mesh_x + int'(node.x);
-  endfunction
 
   // reference model, applied in the order the unit accepts requests
 
@@ -212,20 +184,13 @@ module tb_barrier #(
 
   function automatic cmg_req_flit_t make_req(cmg_msg_e mtype, int tile, int tag, int barrier,
                                              int members);
-    cmg_req_flit_t    flit;
     cmg_barrier_req_t payload;
     payload = '0;
-    payload.barrier = BarrierW'(barrier);
-    payload.members = MemberW'(members);
-    flit = '0;
-    flit.hdr.mtype = mtype;
-    flit.hdr.dst = SliceNode;
-    flit.hdr.src = TileIdW'(tile);
-    flit.hdr.tag = TagW'(tag);
     if (mtype == MsgBarrier) begin
-      flit.payload = payload;
+      payload.barrier = BarrierW'(barrier);
+      payload.members = MemberW'(members);
     end
-    return flit;
+    return request_flit(mtype, tile, tag, payload);
   endfunction
 
   task automatic arrive(int tile, int tag, int barrier, int members);
@@ -359,13 +324,6 @@ module tb_barrier #(
         idle = 0;
       end
     end
-  endtask
-
-  task automatic reset_dut();
-    rst_n = 1'b0;
-    repeat (3) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
   endtask
 
   // Reset lands just after a clock edge and ends just after one, so that a request presented at
@@ -629,13 +587,7 @@ module tb_barrier #(
   endtask
 
   initial begin
-    if (!$value$plusargs("test=%s", test_name)) begin
-      test_name = "barrier_all";
-    end
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    void'($urandom(seed));
+    read_test_args("barrier_all");
     watchdog_limit = 200000;
     gap_percent = 0;
     ready_percent = 100;
@@ -662,7 +614,7 @@ module tb_barrier #(
     model_clear();
     $display("- test %s seed %0d tiles %0d", test_name, seed, NumTiles);
 
-    reset_dut();
+    pulse_reset(3);
     case (test_name)
       "barrier_all": test_all();
       "barrier_single": test_single();

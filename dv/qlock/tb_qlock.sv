@@ -12,18 +12,7 @@ module tb_qlock #(
   localparam int unsigned SweepCycles = Sets < 128 ? Sets : 128;
   localparam int unsigned ErrQueueDepth = 4;
 
-  // clock, reset and watchdog
-  logic   clk;
-  logic   rst_n;
-  longint cycle;
-  longint watchdog_limit;
-  string  test_name;
-  int     seed;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `include "cmg_unit_tb.svh"
 
   // device under test
   logic             req_valid;
@@ -67,19 +56,6 @@ module tb_qlock #(
       .err_ready_i(err_ready),
       .err_o      (err_rec)
   );
-
-  task automatic fail(string reason);
-    $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
-    $fatal(1, "TEST FAILED: %s", reason);
-  endtask
-
-  // independent tile placement: x = t mod mesh_x, y = t / mesh_x
-  function automatic cmg_node_t node_of(int tile);
-    cmg_node_t node;
-    node.x = CoordW'(tile % Cfg.mesh_x);
-    node.y = CoordW'(tile / Cfg.mesh_x);
-    return node;
-  endfunction
 
   // lock_addr[39:6] folded into log2(Sets) bits, bit i onto bit i mod log2(Sets)
   function automatic int set_of(logic [LockAddrW-1:0] addr);
@@ -294,19 +270,12 @@ module tb_qlock #(
 
   function automatic cmg_req_flit_t make_req(
       cmg_msg_e mtype, int tile, int tag, logic [LockAddrW-1:0] addr, bit poison, int wait_cycles);
-    cmg_req_flit_t flit;
     cmg_lock_req_t lock;
     lock = '0;
     lock.lock_addr = addr;
     lock.poison = poison;
     lock.wait_cycles = StatW'(wait_cycles);
-    flit = '0;
-    flit.hdr.mtype = mtype;
-    flit.hdr.dst = SliceNode;
-    flit.hdr.src = TileIdW'(tile);
-    flit.hdr.tag = TagW'(tag);
-    flit.payload = lock;
-    return flit;
+    return request_flit(mtype, tile, tag, lock);
   endfunction
 
   // a set with an unresolved eviction is left alone until its record arrives
@@ -541,13 +510,6 @@ module tb_qlock #(
   end
 
   // test helpers
-
-  task automatic reset_dut();
-    rst_n = 1'b0;
-    repeat (5) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
-  endtask
 
   task automatic wait_init();
     longint start;
@@ -894,13 +856,7 @@ module tb_qlock #(
   // main
 
   initial begin
-    if (!$value$plusargs("test=%s", test_name)) begin
-      test_name = "qlock_grant";
-    end
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    void'($urandom(seed));
+    read_test_args("qlock_grant");
     watchdog_limit = 200000;
     gap_percent = 0;
     poison_percent = 0;
@@ -918,7 +874,7 @@ module tb_qlock #(
     cycle = 0;
     $display("- test %s seed %0d", test_name, seed);
 
-    reset_dut();
+    pulse_reset(5);
     if (test_name == "qlock_sweep") begin
       test_sweep();
     end else begin

@@ -1,3 +1,4 @@
++incdir+dv/common
 rtl/cmg_pkg.sv
 rtl/cmg_fifo.sv
 rtl/cmg_range_pkg.sv

@@ -13,18 +13,7 @@ module tb_range #(
   localparam int Tiles = 16;
   localparam int Windows = 4;
 
-  // clock, reset and watchdog
-  logic   clk;
-  logic   rst_n;
-  longint cycle;
-  longint watchdog_limit;
-  string  test_name;
-  int     seed;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `include "cmg_unit_tb.svh"
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -61,23 +50,6 @@ module tb_range #(
       .purge_done_o(purge_done),
       .event_o     (slice_event)
   );
-
-  function automatic void fail(string reason);
-    $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
-    $fatal(1, "TEST FAILED: %s", reason);
-  endfunction
-
-  // independent tile placement: x = t mod mesh_x, y = t / mesh_x
-  function automatic cmg_node_t node_of(int tile);
-    cmg_node_t node;
-    node.x = CoordW'(tile % Cfg.mesh_x);
-    node.y = CoordW'(tile / Cfg.mesh_x);
-    return node;
-  endfunction
-
-  function automatic int tile_of(cmg_node_t node);
-    return int'(node.y) * Cfg.mesh_x + int'(node.x);
-  endfunction
 
   // reference model of the range home, written from the interface specification
 
@@ -406,20 +378,13 @@ module tb_range #(
 
   function automatic cmg_req_flit_t make_req(cmg_msg_e mtype, int tile, int tag, int domain,
                                              longint base, longint size, int count);
-    cmg_req_flit_t  flit;
     cmg_range_req_t range;
     range = '0;
     range.domain = DomainW'(domain);
     range.base = RangeAddrW'(base);
     range.size = RangeSizeW'(size);
     range.count = ItemCountW'(count);
-    flit = '0;
-    flit.hdr.mtype = mtype;
-    flit.hdr.dst = SliceNode;
-    flit.hdr.src = TileIdW'(tile);
-    flit.hdr.tag = TagW'(tag);
-    flit.payload = range;
-    return flit;
+    return request_flit(mtype, tile, tag, range);
   endfunction
 
   function automatic void send(cmg_req_flit_t flit, int gap = 0);
@@ -1395,13 +1360,7 @@ module tb_range #(
   // main
 
   initial begin
-    if (!$value$plusargs("test=%s", test_name)) begin
-      test_name = "range_clock";
-    end
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    void'($urandom(seed));
+    read_test_args("range_clock");
     watchdog_limit = 400000;
     gap_percent = 0;
     ready_percent = 70;

@@ -15,18 +15,7 @@ module tb_waiter #(
   // waits ahead of it, used to bound the wait samples
   localparam int unsigned QueueMargin = 64;
 
-  // clock, reset and watchdog
-  logic   clk;
-  logic   rst_n;
-  longint cycle;
-  longint watchdog_limit;
-  string  test_name;
-  int     seed;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `include "cmg_unit_tb.svh"
 
   // device under test
   logic             op_valid;
@@ -59,23 +48,6 @@ module tb_waiter #(
       .err_valid_o    (err_valid),
       .err_o          (err_rec)
   );
-
-  task automatic fail(string reason);
-    $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
-    $fatal(1, "TEST FAILED: %s", reason);
-  endtask
-
-  // independent tile placement: x = t mod mesh_x, y = t / mesh_x
-  function automatic cmg_node_t node_of(int tile);
-    cmg_node_t node;
-    node.x = CoordW'(tile % Cfg.mesh_x);
-    node.y = CoordW'(tile / Cfg.mesh_x);
-    return node;
-  endfunction
-
-  function automatic int tile_of(cmg_node_t node);
-    return int'(node.y) * Cfg.mesh_x + int'(node.x);
-  endfunction
 
   // reference model
   typedef struct {
@@ -481,12 +453,6 @@ module tb_waiter #(
   end
 
   // test helpers
-  task automatic reset_dut();
-    rst_n = 1'b0;
-    repeat (5) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
-  endtask
 
   // wake-ones that reached a purged tile go back as the tile would send them
   task automatic send_returns();
@@ -841,13 +807,7 @@ module tb_waiter #(
   // main
 
   initial begin
-    if (!$value$plusargs("test=%s", test_name)) begin
-      test_name = "waiter_half";
-    end
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    void'($urandom(seed));
+    read_test_args("waiter_half");
     watchdog_limit = 400000;
     gap_percent = 20;
     ready_percent = 70;
@@ -865,7 +825,7 @@ module tb_waiter #(
     owed = 0;
     $display("- test %s seed %0d pipeline depth %0d", test_name, seed, pipe_depth);
 
-    reset_dut();
+    pulse_reset(5);
     repeat (2) @(posedge clk);
 
     case (test_name)

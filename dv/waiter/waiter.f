@@ -1,3 +1,4 @@
++incdir+dv/common
 rtl/cmg_pkg.sv
 rtl/cmg_fifo.sv
 rtl/cmg_ram_1r1w.sv

@@ -639,6 +639,12 @@ module tb_agent;
     return accepted + 1;
   endfunction
 
+  // handoff GRANT to the successor that a NEXT register has learned
+  function automatic cmg_rsp_flit_t successor_grant(int index, logic poison);
+    return rsp_msg(MsgGrant, tile_id, tile_node(mreg[index].succ_tile), mreg[index].succ_next,
+                   StOk, poison, 1'b1, '0);
+  endfunction
+
   // a held lock leaves its NEXT register: GRANT to a known successor, else REL
   function automatic void release_reg(int index, logic poison, bit ordered, bit recovery,
                                       longint deadline);
@@ -649,18 +655,7 @@ module tb_agent;
     if (mreg[index].succ_known) begin
       item = new_expect(XGrant, index);
       item.response = 1;
-      item.rsp = rsp_msg(
-          MsgGrant,
-          tile_id,
-          tile_node(
-              mreg[index].succ_tile
-          ),
-          mreg[index].succ_next,
-          StOk,
-          poison,
-          1'b1,
-          '0
-      );
+      item.rsp = successor_grant(index, poison);
       item.ordered = ordered;
       item.deadline = deadline;
       mreg[index].passing = 1;
@@ -1330,18 +1325,7 @@ module tb_agent;
         mreg[index].succ_next = int'(body.succ_next);
         item = new_expect(XGrant, index);
         item.response = 1;
-        item.rsp = rsp_msg(
-            MsgGrant,
-            tile_id,
-            tile_node(
-                mreg[index].succ_tile
-            ),
-            mreg[index].succ_next,
-            StOk,
-            mreg[index].poison,
-            1'b1,
-            '0
-        );
+        item.rsp = successor_grant(index, mreg[index].poison);
         mreg[index].passing = 1;
         expect_msg(item);
       end

@@ -1,5 +1,6 @@
 module tb_noc;
   import cmg_pkg::*;
+  import cmg_noc_tb_pkg::*;
 
   parameter bit Large = 1'b0;
 
@@ -8,23 +9,6 @@ module tb_noc;
   localparam int unsigned MeshY = Cfg.mesh_y;
   localparam int unsigned NumNodes = MeshX * MeshY;
   localparam int unsigned NumSlices = Cfg.num_slices;
-  localparam int unsigned NumPorts = 5;
-  localparam int unsigned NumSources = 4;
-  localparam int unsigned NumSinks = 3;
-
-  localparam int unsigned SrcAgentReq = 0;
-  localparam int unsigned SrcAgentRsp = 1;
-  localparam int unsigned SrcSliceFwd = 2;
-  localparam int unsigned SrcSliceRsp = 3;
-  localparam int unsigned SinkSliceReq = 0;
-  localparam int unsigned SinkAgentFwd = 1;
-  localparam int unsigned SinkAgentRsp = 2;
-
-  localparam int unsigned PortLocal = 0;
-  localparam int unsigned PortNorth = 1;
-  localparam int unsigned PortEast = 2;
-  localparam int unsigned PortSouth = 3;
-  localparam int unsigned PortWest = 4;
 
   // stated arbitration wait bound per output (local, north, east, south, west)
   localparam int WaitBound[NumPorts] = '{14, 13, 11, 13, 11};
@@ -462,21 +446,26 @@ module tb_noc;
     return slice_at[$urandom_range(NumSlices-1)];
   endfunction
 
+  // one round of flits from every source
+  task automatic queue_round(int slice_pairs);
+    for (int node = 0; node < NumNodes; node++) begin
+      queue_flit(SrcAgentReq, node, random_slice());
+      queue_flit(SrcAgentRsp, node, random_agent());
+    end
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      repeat (slice_pairs) begin
+        queue_flit(SrcSliceFwd, slice_at[slice], random_agent());
+        queue_flit(SrcSliceRsp, slice_at[slice], random_agent());
+      end
+    end
+  endtask
+
   // random traffic of all classes, backpressure on request ejection
   task automatic test_random(int flits_per_source);
     inject_rate = 40;
     slice_ready_rate = 50;
-    for (int count = 0; count < flits_per_source; count++) begin
-      for (int node = 0; node < NumNodes; node++) begin
-        queue_flit(SrcAgentReq, node, random_slice());
-        queue_flit(SrcAgentRsp, node, random_agent());
-      end
-      for (int slice = 0; slice < NumSlices; slice++) begin
-        queue_flit(SrcSliceFwd, slice_at[slice], random_agent());
-        queue_flit(SrcSliceRsp, slice_at[slice], random_agent());
-        queue_flit(SrcSliceFwd, slice_at[slice], random_agent());
-        queue_flit(SrcSliceRsp, slice_at[slice], random_agent());
-      end
+    repeat (flits_per_source) begin
+      queue_round(2);
     end
     drain(200000);
     check_all_delivered();
@@ -853,15 +842,8 @@ module tb_noc;
     int waited;
     inject_rate = 100;
     slice_ready_rate = 0;
-    for (int round = 0; round < rounds; round++) begin
-      for (int node = 0; node < NumNodes; node++) begin
-        queue_flit(SrcAgentReq, node, random_slice());
-        queue_flit(SrcAgentRsp, node, random_agent());
-      end
-      for (int slice = 0; slice < NumSlices; slice++) begin
-        queue_flit(SrcSliceFwd, slice_at[slice], random_agent());
-        queue_flit(SrcSliceRsp, slice_at[slice], random_agent());
-      end
+    repeat (rounds) begin
+      queue_round(1);
     end
     waited = 0;
     while (received_class[ClassFwd] != rounds * NumSlices

@@ -1,11 +1,9 @@
 module tb_noc_mesh
   import cmg_pkg::*;
+  import cmg_noc_tb_pkg::*;
 #(
     parameter cmg_cfg_t Cfg = CmgCfgSmall,
-    localparam int unsigned NumNodes = Cfg.mesh_x * Cfg.mesh_y,
-    localparam int unsigned NumPorts = 5,
-    localparam int unsigned NumSources = 4,
-    localparam int unsigned NumSinks = 3
+    localparam int unsigned NumNodes = Cfg.mesh_x * Cfg.mesh_y
 ) (
     input  logic        clk_i,
     input  logic        rst_ni,
@@ -20,21 +18,6 @@ module tb_noc_mesh
     output cmg_credit_t router_credit_in_o[  NumNodes][NumPorts],
     output logic        idle_o
 );
-
-  // source and sink kinds, shared with the testbench top
-  localparam int unsigned SrcAgentReq = 0;
-  localparam int unsigned SrcAgentRsp = 1;
-  localparam int unsigned SrcSliceFwd = 2;
-  localparam int unsigned SrcSliceRsp = 3;
-  localparam int unsigned SinkSliceReq = 0;
-  localparam int unsigned SinkAgentFwd = 1;
-  localparam int unsigned SinkAgentRsp = 2;
-
-  localparam int unsigned PortLocal = 0;
-  localparam int unsigned PortNorth = 1;
-  localparam int unsigned PortEast = 2;
-  localparam int unsigned PortSouth = 3;
-  localparam int unsigned PortWest = 4;
 
   function automatic bit is_slice_node(int unsigned node);
     for (int unsigned slice = 0; slice < Cfg.num_slices; slice++) begin

@@ -17,24 +17,30 @@ module cmg_apb_master #(
 
   assign apb_req_o = req;
 
-  // one access at a time, callers queue on the busy flag
+  // One access at a time, callers queue on the busy flag. The request is written whole in
+  // each phase to keep the nonblocking assignments few, because Verilator inlines this task
+  // at every call site and tests a flag per assignment in every cycle.
   task automatic access(input bit write, input logic [ApbAddrW-1:0] addr,
                         input logic [31:0] wdata, input logic [3:0] strb,
                         output logic [31:0] rdata, output logic slverr);
+    apb_req_t request;
     while (busy) begin
       @(posedge clk_i);
     end
     busy = 1'b1;
     @(posedge clk_i);
-    req.paddr <= addr;
-    req.pwrite <= write;
-    req.pwdata <= write ? wdata : '0;
-    req.pstrb <= write ? strb : '0;
-    req.pprot <= '0;
-    req.psel <= 1'b1;
-    req.penable <= 1'b0;
+    request = req;
+    request.paddr = addr;
+    request.pwrite = write;
+    request.pwdata = write ? wdata : '0;
+    request.pstrb = write ? strb : '0;
+    request.pprot = '0;
+    request.psel = 1'b1;
+    request.penable = 1'b0;
+    req <= request;
     @(posedge clk_i);
-    req.penable <= 1'b1;
+    request.penable = 1'b1;
+    req <= request;
     last_wait_states = 0;
     do begin
       @(posedge clk_i);
@@ -44,8 +50,9 @@ module cmg_apb_master #(
     end while (!apb_rsp_i.pready);
     rdata = apb_rsp_i.prdata;
     slverr = apb_rsp_i.pslverr;
-    req.psel <= 1'b0;
-    req.penable <= 1'b0;
+    request.psel = 1'b0;
+    request.penable = 1'b0;
+    req <= request;
     if (last_wait_states > max_wait_states) begin
       max_wait_states = last_wait_states;
     end

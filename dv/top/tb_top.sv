@@ -116,6 +116,7 @@ module tb_top #(
     int unsigned reads_done;
     int unsigned open_numbers[$];
     int unsigned open_tickets[$];
+    int unsigned done_seen = 0;
 
     assign core_rst_n = rst_n && tile_rst_n[t];
 
@@ -156,23 +157,29 @@ module tb_top #(
           open_tickets.push_back(u_core.read_start(op.id, op.addr, op.len, op.size, op.burst));
         end
       end
-      for (int i = open_tickets.size() - 1; i >= 0; i--) begin
-        int unsigned ticket;
-        ticket = open_tickets[i];
-        if (u_core.done.exists(ticket)) begin
-          axi_result_t result;
-          result.data.delete();
-          result.aborted = u_core.aborted[ticket];
-          result.resp = u_core.resp.exists(ticket) ? u_core.resp[ticket] : 2'bxx;
-          if (u_core.rdata.exists(ticket)) result.data = u_core.rdata[ticket];
-          result.addr_cycle = u_core.addr_cycle.exists(ticket) ? u_core.addr_cycle[ticket] : 0;
-          result.w_last_cycle = u_core.w_last_cycle.exists(ticket) ? u_core.w_last_cycle[ticket] : 0;
-          result.r_first_valid_cycle = u_core.r_first_valid_cycle.exists(ticket) ?
-              u_core.r_first_valid_cycle[ticket] : 0;
-          result.done_cycle = u_core.done_cycle[ticket];
-          results[open_numbers[i]] = result;
-          open_numbers.delete(i);
-          open_tickets.delete(i);
+
+      // done never shrinks, so a scan is needed only after it grew
+      if (u_core.done.size() != done_seen) begin
+        done_seen = u_core.done.size();
+        for (int i = open_tickets.size() - 1; i >= 0; i--) begin
+          int unsigned ticket;
+          ticket = open_tickets[i];
+          if (u_core.done.exists(ticket)) begin
+            axi_result_t result;
+            result.data.delete();
+            result.aborted = u_core.aborted[ticket];
+            result.resp = u_core.resp.exists(ticket) ? u_core.resp[ticket] : 2'bxx;
+            if (u_core.rdata.exists(ticket)) result.data = u_core.rdata[ticket];
+            result.addr_cycle = u_core.addr_cycle.exists(ticket) ? u_core.addr_cycle[ticket] : 0;
+            result.w_last_cycle = u_core.w_last_cycle.exists(ticket) ?
+                u_core.w_last_cycle[ticket] : 0;
+            result.r_first_valid_cycle = u_core.r_first_valid_cycle.exists(ticket) ?
+                u_core.r_first_valid_cycle[ticket] : 0;
+            result.done_cycle = u_core.done_cycle[ticket];
+            results[open_numbers[i]] = result;
+            open_numbers.delete(i);
+            open_tickets.delete(i);
+          end
         end
       end
     end
@@ -207,10 +214,12 @@ module tb_top #(
   logic reset_edge_seen = 1'b0;
   always @(posedge clk) begin
     reset_edge_seen <= !rst_n;
-    for (int unsigned t = 0; t < NumTiles; t++) begin
-      if (!rst_n && reset_edge_seen && (wait_req[t] || wake[t] || irq[t])) begin
-        error($sformatf("tile %0d wait_req %0d wake %0d irq %0d during rst_ni", t, wait_req[t],
-                        wake[t], irq[t]));
+    if (!rst_n && reset_edge_seen) begin
+      for (int unsigned t = 0; t < NumTiles; t++) begin
+        if (wait_req[t] || wake[t] || irq[t]) begin
+          error($sformatf("tile %0d wait_req %0d wake %0d irq %0d during rst_ni", t, wait_req[t],
+                          wake[t], irq[t]));
+        end
       end
     end
   end

@@ -36,6 +36,11 @@ cmg_clk_ctrl      clock controller per tile, with random latencies for
                   that no AXI handshake happens while the core clock is stopped
 ================  =============================================================
 
+The unit benches of the AMO unit, queue-lock home, range home, barrier and
+waiter share their clock, reset, plusarg and flit helpers
+(``dv/common/cmg_unit_tb.svh``), and both network benches take their port
+numbers from ``dv/common/cmg_noc_tb_pkg.sv``.
+
 The reference model (``cmg_ref_model``) is one SystemVerilog module of tasks
 and arrays, written from the interface specification alone. It holds per
 tile the window states, STATUS, RESULT and poison, and per lock its holder

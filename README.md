@@ -258,17 +258,19 @@ box.
 `make sta` links the netlists of a `make synth` run and times the paths that
 cross a unit's ports whole, which no job of `make synth` does. `make sta
 SYNTH_TOP=cmg_small` timed the whole small build on the netlists of the
-`make synth` run above, in 12 min 31 s and 7,620 MB, and no path fails. The
-reset synchronizer's output gate drives all 76,533 reset pins with no buffers
-before layout, so its arcs are cut, as the unit jobs treat that reset as an
-ideal port. Every path out of cmg_barrier, including the tag of a barrier
-answer through the slice's merge, has at least +868.6 ps. Timed around one
-tile node and one slice node only (`STA_NODES="4 5"`, 2 min 31 s and 2,343
-MB), the figures are the same.
+`make synth` run above, in 15 min 58 s and 7,686 MB on the shared machine,
+and no path fails. The reset synchronizer's output gate drives all 92,917
+reset pins with no buffers before layout, so its arcs are cut, as the unit
+jobs treat that reset as an ideal port. Every path out of cmg_barrier,
+including the tag of a barrier answer through the slice's merge, has at
+least +868.6 ps. `STA_NODES="4 5"` times around one tile node and one slice
+node only. On netlists of the RTL before the window result registers were
+given a reset it gave the same figures in 2 min 31 s and 2,343 MB, and it
+was not rerun on this release.
 
 | pass | worst crossing slack | path |
 |---|---|---|
-| with the SDC's port delays at the top's ports | +299.2 ps | `wait_ack_i` through a cmg_tile_agent to its AXI response port, also the worst path of the build |
+| with the SDC's port delays at the top's ports | +299.1 ps | `wait_ack_i` through a cmg_tile_agent to its AXI response port, also the worst path of the build |
 | between registers | +583.9 ps | from the read pointer of the queue-lock home's answer queue through the slice merge, the NI's class arbiter and the merge's ready into the barrier's episode queue |
 
 The gate-level run `make gate GATE_MODE=node` runs `dv/gate/tb_gate.sv`

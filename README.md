@@ -233,6 +233,7 @@ no logic cell in its 2 um halo.
 | cmg_barrier | whole, 2 macros | 19,584 | 2,997.2 | +170.8 | +10.5 | +827.6 | +6.9 | 0 | 0 | met |
 | cmg_agent_msg | tile-agent submodule | 10,499 | 1,379.9 | +100.0 | +8.1 | +257.6 | +5.5 | 0 | 0 | met |
 | cmg_agent_next | tile-agent submodule | 8,621 | 992.8 | +61.6 | +14.4 | +258.1 | +5.6 | 0 | 0 | met at the second attempt, -41.3 ps at the first |
+| cmg_amo_unit | whole, 18 macros | 15,252 | 6,953.8 | +354.6 | +8.0 | +412.9 | +7.3 | 0 | 0 | met |
 
 `make pnr` lists every unit and how it goes. Most go whole at the small
 preset, the barrier and the router among them. The tile agent goes as its six

@@ -61,7 +61,7 @@ module tb_agent;
       .axi_rsp_t(cmg_axi_rsp_t)
   ) u_axi (
       .clk_i    (clk),
-      .rst_ni   (rst_n),
+      .rst_ni   (rst_n && !clear),
       .frozen_i (frozen),
       .axi_req_o(axi_req),
       .axi_rsp_i(axi_rsp)
@@ -1690,10 +1690,6 @@ module tb_agent;
       // tile reset
       if (clear && !clear_q) begin
         model_clear();
-`ifdef AGENT_TILE
-        // the port drops what it holds, so the driver forgets it too
-        u_axi.abort_open();
-`endif
       end
       if (clear) begin
         mirq_status = '0;
@@ -1838,6 +1834,9 @@ module tb_agent;
     run_test(test_name);
     settle(2000);
     report_cover();
+    if (u_axi.protocol_errors != 0) begin
+      fail($sformatf("%0d AXI protocol errors seen by the driver", u_axi.protocol_errors));
+    end
     $display("TEST PASSED");
     $finish;
   end

@@ -1359,11 +1359,11 @@ task automatic test_random(int operations);
     end else begin
       logic [6:0] offset;
       logic [DataW-1:0] data;
-      bit passing;
-      passing = 0;
+      bit may_pass;
+      may_pass = 0;
       foreach (mreg[i]) begin
-        if (mreg[i].passing) begin
-          passing = 1;
+        if (mreg[i].st inside {MReleasing, MAbandoned}) begin
+          may_pass = 1;
         end
       end
       data = {$urandom, $urandom};
@@ -1405,7 +1405,9 @@ task automatic test_random(int operations);
         end
         default: ;
       endcase
-      if (!(offset == WinLockAcq && passing)) begin
+      // LOCK_ACQ is skipped when no register is FREE and one may start passing its lock on,
+      // because a FWD or GRANT that lands while the write is on its way leaves NO_NEXT undecided.
+      if (!(offset == WinLockAcq && free_regs() <= 0 && may_pass)) begin
         wr(w, offset, data, $urandom_range(9, 0) == 0 ? 8'($urandom) : 8'hff);
       end
     end

@@ -699,6 +699,17 @@ module tb_agent;
     return count - unresolved.size();
   endfunction
 
+  function automatic int passing_regs();
+    int count;
+    count = 0;
+    foreach (mreg[i]) begin
+      if (mreg[i].passing) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
   function automatic bit launch_allowed(mwin_e st, logic [6:0] offset);
     unique case (st)
       WPending: return 0;
@@ -797,6 +808,9 @@ module tb_agent;
         end else if (lock_dup(addr)) begin
           window_done(w, StDupLock);
         end else if (free_regs() <= 0) begin
+          if (passing_regs() != 0) begin
+            fail("test bug: NO_NEXT is undecided while a NEXT register passes its lock on");
+          end
           window_done(w, StNoNext);
         end else begin
           window_pending(w, OLock);
@@ -1092,6 +1106,23 @@ module tb_agent;
   // ---------------------------------------------------------------------------
   // outgoing messages against the expectations
 
+  // An ACQ may take a register that passes its lock on, because the register turns FREE once
+  // its GRANT is queued and no port shows that. The GRANT stays owed without a register, and
+  // an optional REL of the register is dropped, since it would have left ahead of the ACQ.
+  function automatic void detach_grant(int index);
+    foreach (pool[i]) begin
+      if (pool[i].kind == XGrant && pool[i].index == index) begin
+        pool[i].index = -1;
+      end
+    end
+    for (int i = pool.size() - 1; i >= 0; i--) begin
+      if (pool[i].kind == XRel && pool[i].index == index && pool[i].optional) begin
+        pool.delete(i);
+      end
+    end
+    hit("next_reused_with_grant_owed");
+  endfunction
+
   function automatic bit req_matches(expect_t item, cmg_req_flit_t flit);
     cmg_req_flit_t want;
     cmg_req_flit_t got;
@@ -1168,8 +1199,11 @@ module tb_agent;
           if (u < 0) begin
             fail("ACQ without a launch");
           end
-          if (index >= NumNext || mreg[index].st != MFree || mreg[index].passing) begin
+          if (index >= NumNext || !(mreg[index].st == MFree || mreg[index].passing)) begin
             fail($sformatf("ACQ uses NEXT register %0d, which is not free", index));
+          end
+          if (mreg[index].passing) begin
+            detach_grant(index);
           end
           mreg[index] = empty_reg();
           mreg[index].st = unresolved[u].abandoned ? MAbandoned : MWaiting;
@@ -1267,18 +1301,22 @@ module tb_agent;
       end
     end
     pool.delete(found);
-    mreg[item.index].passing = 0;
-    mreg[item.index].st = MFree;
-    mreg[item.index].succ_known = 0;
-    hit("next_releasing_to_free_by_grant");
-    // a REL not yet sent may be dropped once the GRANT has gone
-    for (int i = pool.size() - 1; i >= 0; i--) begin
-      if (pool[i].kind == XRel && pool[i].index == item.index) begin
-        if (!pool[i].optional) begin
-          fail("GRANT to the successor sent ahead of a REL that was owed");
+    if (item.index < 0) begin
+      hit("grant_after_next_reused");
+    end else begin
+      mreg[item.index].passing = 0;
+      mreg[item.index].st = MFree;
+      mreg[item.index].succ_known = 0;
+      hit("next_releasing_to_free_by_grant");
+      // a REL not yet sent may be dropped once the GRANT has gone
+      for (int i = pool.size() - 1; i >= 0; i--) begin
+        if (pool[i].kind == XRel && pool[i].index == item.index) begin
+          if (!pool[i].optional) begin
+            fail("GRANT to the successor sent ahead of a REL that was owed");
+          end
+          pool.delete(i);
+          hit("optional_rel_dropped");
         end
-        pool.delete(i);
-        hit("optional_rel_dropped");
       end
     end
     // a successor in this tile gets the GRANT back through the network

@@ -205,16 +205,29 @@ module tb_agent;
   // ---------------------------------------------------------------------------
   // message helpers
 
+  // nodes and homes from the interface's numbering and hash, not from the package
   function automatic cmg_node_t tile_node(int tile);
-    return cmg_tile_node(Cfg, TileIdW'(tile));
+    cmg_node_t node;
+    node.x = CoordW'(tile % Cfg.mesh_x);
+    node.y = CoordW'(tile / Cfg.mesh_x);
+    return node;
+  endfunction
+
+  function automatic int node_tile(cmg_node_t node);
+    return int'(node.y) * Cfg.mesh_x + int'(node.x);
   endfunction
 
   function automatic int slice_tile(int slice);
-    return int'(cmg_node_tile(Cfg, Cfg.slice_node[slice]));
+    return node_tile(Cfg.slice_node[slice]);
   endfunction
 
   function automatic int lock_slice(logic [LockAddrW-1:0] addr);
-    return int'(cmg_lock_slice(Cfg, addr));
+    logic [2:0] hash = '0;
+    for (int i = 3; i <= 36; i += 3) begin
+      hash ^= addr[i+:3];
+    end
+    hash ^= {2'b00, addr[39]};
+    return int'(hash) & (Cfg.num_slices - 1);
   endfunction
 
   function automatic cmg_req_flit_t lock_msg(cmg_msg_e mtype, logic [LockAddrW-1:0] addr, int index,
@@ -1071,7 +1084,7 @@ module tb_agent;
     if (!auto_window) begin
       return;
     end
-    src = int'(cmg_node_tile(Cfg, flit.hdr.dst));
+    src = node_tile(flit.hdr.dst);
     if ($urandom_range(99, 0) < 60) begin
       send_rsp(rsp_msg(
                MsgErrRsp, src, tile_node(tile_id), int'(flit.hdr.tag), StUnsupported, 1'b0, 1'b0, '0
@@ -1251,9 +1264,7 @@ module tb_agent;
         if (auto_purge) begin
           send_rsp(rsp_msg(
                    MsgPurgeDone,
-                   int'(cmg_node_tile(
-                       Cfg, flit.hdr.dst
-                   )),
+                   node_tile(flit.hdr.dst),
                    tile_node(
                        tile_id
                    ),
@@ -1320,7 +1331,7 @@ module tb_agent;
       end
     end
     // a successor in this tile gets the GRANT back through the network
-    if (int'(cmg_node_tile(Cfg, flit.hdr.dst)) == int'(tile_id)) begin
+    if (node_tile(flit.hdr.dst) == int'(tile_id)) begin
       send_rsp(flit, rand_delay(2, 6));
       hit("self_handoff");
     end

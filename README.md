@@ -286,9 +286,10 @@ cmg_recovery_log) run as the RTL elaborated by Yosys (read_slang, proc,
 flatten, no technology mapping), not as gates. The bench counts the messages
 at tile 9's agent ports, at the slice's ports and at node 9's router, so each
 phase is known to pass through the gate-level tile and slice. On the netlists
-of the `make synth` run above (670,639 ASAP7 cells in gates) it passed after
-418 cycles, with every control output known after reset, in 5 min 19 s wall
-(compile 2 min 36 s at 8.3 GB, run 2 min 43 s at 3.0 GB). Running the bench
+of the `make synth` run above (669,987 ASAP7 cells in gates) it passed after
+418 cycles, with every control output known after reset, in 7 min 37 s wall
+on the shared machine (compile 3 min 12 s at 8.3 GB, run 3 min 53 s at
+3.0 GB). Running the bench
 on a netlist first showed
 that it drove tile 15 - t where it meant tile t, because a netlist flattens
 each unpacked port array with element 0 in the highest bits, and the bench

@@ -363,3 +363,14 @@ Later changes
        answer, as before.
      - agent_core_arg_reset, agent_tile_arg_reset (RESULT of every window
        read after rst_ni from a random power-up state)
+   * - 18
+     - The launch path from the register write to the launch request passes
+       straight through cmg_agent_window, so a layout of the window alone
+       gives it the 20% of the period that the port budgets leave, and it
+       misses setup by 582.2 ps after global route.
+     - medium
+     - Not fixed. A register on the path would add a cycle to the acquire,
+       which measures exactly 4h + 12 against its bound of 4h + 12. The
+       tile agent's synthesis times the path whole and meets it, and a
+       layout of cmg_agent_core whole was not run. The README lists the miss.
+     - make pnr PNR_UNIT=cmg_agent_window, make synth SYNTH_TOP=cmg_small

@@ -98,6 +98,7 @@
 #define CMG_WAKE_NONE                0u
 #define CMG_WAKE_ONE                 1u
 #define CMG_WAKE_ALL                 2u
+#define CMG_WAKE_RESERVED            3u  /* ends MISUSE */
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define CMG_IRQ_LEASE                (1ull << 0)

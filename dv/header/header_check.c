@@ -92,6 +92,7 @@ static struct header_entry entries[] = {
     ENTRY(CMG_WAKE_NONE),
     ENTRY(CMG_WAKE_ONE),
     ENTRY(CMG_WAKE_ALL),
+    ENTRY(CMG_WAKE_RESERVED),
     ENTRY(CMG_IRQ_LEASE),
     ENTRY(CMG_IRQ_ERROR),
     ENTRY(CMG_IRQ_DOORBELL),

@@ -350,8 +350,11 @@ Later changes
      - The network's zero-load sweep packs pairs with disjoint XY paths into
        rounds, mutant copies reuse unchanged C++ through a compiler cache,
        and every timed run gets a core of its own. The run prints its CPU
-       time by step. It still takes more than the 150 minutes of CPU that
-       would leave 2 cores a margin, and the README lists the miss.
+       time by step. The mutant copies share the compiler cache with the
+       test builds, and the simulation C++ compiles without exceptions. It
+       still takes 152 minutes of CPU after the second attempt, more than
+       the 150 that would leave 2 cores a margin, and the README lists the
+       miss.
      - .ci/run
    * - 17
      - The window result registers had no reset, so RESULT read whatever the

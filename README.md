@@ -130,8 +130,8 @@ limits are the interface specification's.
 |---|---|---|---|
 | uncontended acquire, LOCK_ACQ W beat to RVALID of the WAIT read | at most 4h + 12 cycles | exactly 4h + 12 at h = 0 to 4 (12 to 28 cycles). No tile of the small build is 5 or 6 hops from a home | top_acquire_latency |
 | handoff, LOCK_REL W beat to wake of the gated waiter | at most 2h + 10 cycles, never through the home | 2h + 6 at h = 1 to 6, and the home's ACQ counters do not move during a handoff | top_handoff_latency |
-| all 16 tiles on one lock, 20-cycle hold | every waiter within 15 handoffs, worst wait printed | worst 15 handoffs, worst wait 599 cycles | top_fairness_small |
-| all 64 tiles on one lock, 20-cycle hold | every waiter within 63 handoffs, worst wait printed | worst 63 handoffs, worst wait 2,671 cycles | top_fairness_large |
+| all 16 tiles on one lock, 20-cycle hold | every waiter within 15 handoffs, worst wait printed | worst 15 handoffs, worst wait 598 cycles | top_fairness_small |
+| all 64 tiles on one lock, 20-cycle hold | every waiter within 63 handoffs, worst wait printed | worst 63 handoffs, worst wait 2,670 cycles | top_fairness_large |
 | AMO throughput, 8 tiles driving one slice | 1 per cycle per slice on distinct words, 1 per 2 cycles on one word | 1.000 per cycle on distinct words and 0.500 per cycle on one word, counted at the slice | top_amo_throughput |
 | AMO unit alone, answer port ready | 1 per cycle on distinct words | 400 in 400 cycles on distinct words, 400 in 798 on one word, at both presets | amo_throughput, amo_reduced_throughput |
 | C-Lock Section 3.5 scenario, T0 to T9 | gate order 3, 0, 2 and grant order 0, 2, 3, as the interface specification's table | gated in order 3, 0, 2 and granted in order 0, 2, 3 | top_range_c_lock |
@@ -149,9 +149,9 @@ limits are the interface specification's.
 | Murphi message model (3 tiles, 2 locks) | no violation | 558,231 states, no violation. The reference design's release rule fails in 7 steps | make model |
 | Murphi home pipeline model | no violation | 648,470 states, no violation | make model |
 | formal proofs | ordering, exclusive ownership, nothing lost or duplicated, a bounded proof with its depth | 15 runs pass, 9 proofs by k-induction (router credit loop, buffer order, arbiter, switch, queue-lock table, barrier releases, AMO serial order, the waiter's answers and wake order with a 4-entry table), the range home's three properties bounded at 16, 14 and 15 cycles, and 3 cover runs. They took 25 minutes in all in the CI run below, the longest 429 s | make formal |
-| RTL line and branch coverage | 90% and 90% | 99.2% of lines (2,880 of 2,903 line points) and 98.7% of branches (1,053 of 1,067) over the whole suite with no exclusion, and all 249 cover points hit | make coverage |
+| RTL line and branch coverage | 90% and 90% | 99.2% of lines (2,898 of 2,921 line points) and 98.7% of branches (1,054 of 1,068) over the whole suite with no exclusion, and all 249 cover points hit | make coverage |
 | planted faults | 30 drawn across the units, survivors proved or at most two waived | 26 of 30 killed, 3 proved equivalent (M18 and M12 by eqy, M07 by a SymbiYosys miter from reset), 1 waived (M29) | make mutants, dv/csr/m18_eqy.sh, dv/formal/mutants/m07_equiv.sh, dv/formal/mutants/m12_eqy.sh |
-| CI run, `.ci/run` on a clean clone with an empty HOME | aim at half an hour | 2,112 s (35 minutes) wall and 9,583 s (160 minutes) of CPU on an 8-core machine that a layout shared, every check passing (285 tests, 15 formal runs, coverage, 26 mutants killed and 3 proved, M29 waived). CPU by step: builds 3,625 s (top_large alone 1,323 s), tests 2,719 s, mutants 1,783 s, elab 605 s, formal 443 s, lint 406 s | .ci/run |
+| CI run, `.ci/run` on a clean clone with an empty HOME | aim at half an hour | 1,964 s (32 minutes) wall and 9,142 s (152 minutes) of CPU on an idle 8-core machine, every check passing (290 tests, 15 formal runs, coverage, 26 mutants killed and 3 proved, M29 waived). CPU by step: builds 3,310 s (top_large alone 1,147 s), tests 3,060 s, mutants 1,279 s, elab 610 s, formal 515 s, lint 365 s | .ci/run |
 
 Synthesis at the slow corner, 2,350 ps clock, from `syn/run_synth.sh <unit>`
 (ASAP7, Yosys without ABC optimization, small modules flattened into their
@@ -312,7 +312,7 @@ failing CI.
 | waiter proofs | smaller table | waiter_answer and waiter_wake_order close by k-induction on a 4-entry table. At 8 and 32 entries they did not finish in seven minutes. The concurrent SVA of the same properties runs at full size in the waiter bench. Every recorded WAIT answered at least once (a liveness property) is not proved |
 | M29 | waived mutant | the extra loop pass reads an out-of-range bank entry, which Verilator returns as the in-range one, so no simulation can kill it, and eqy cannot prove it through the X. The reason is in `dv/mutants/waivers.tsv` |
 | mutant split | rule not met | 14 of the 30 rows are in control logic and 16 in data paths, one short of half, because the draws of dv/mutants/draws.sh asked for 14 control lines in all. Draws only add rows and the table holds 30, so the split stays |
-| CI CPU time | missed target at the first attempt | 9,583 s (160 minutes) of CPU in the last rehearsal, against the 150 minutes that leave a machine with 2 cores a margin inside the 120-minute limit, down from 184 minutes. On 2 cores the run would need at least 80 minutes, and the estimate with its longest runs is 90 to 100. The wall time, 35 minutes on 8 cores, meets the 45-minute target but not the 30-minute aim. The top_large build (1,323 s of CPU for 405 MB of C++) and the mutant copies' builds are the largest parts left |
+| CI CPU time | missed target after the second attempt | 9,142 s (152 minutes) of CPU in the last rehearsal, against the 150 minutes that leave a machine with 2 cores a margin inside the 120-minute limit (184 minutes before the first attempt, 160 after it). On 2 cores the run would need at least 76 minutes. The second attempt shares the compiler cache between the test builds and the mutant copies, compiles the simulation C++ without exceptions and builds one precompiled header per build, which took the builds from 3,625 to 3,310 s and the mutants from 1,783 to 1,279 s. The tests rose from 2,719 to 3,060 s with five new tests and a model that keeps the state before each launch. Profiles of the longest tests put over 85% of their CPU in the design's C++, which is compiled at -O0 because the testbench's coroutines take gcc over half an hour at -Os |
 | top-level test builds | CI time | Verilator 5.052 writes every scheduled function once per instance, so the C++ of top_small is 136 MB, of which the tile agents take 34 MB and the slices 27 MB. Its hierarchical mode stops with an internal error on the type parameters. The top-level builds now compile in 4 jobs, which cut the peak memory of top_small from 3.06 to 1.82 GB |
 | model_read_racing_relaunch | model weakness | when a window is launched again before the B of its earlier launch, the reference model keeps only the state before the last launch, so it can reject a value from an earlier state or take an ambiguous value as the last launch's outcome. No test presents such writes. Found by reading the model |
 | model_read_racing_writes | model weakness | with two writes to one window open at once, the reference model ends the race of an ARG0, ARG1 or STATUS read at the first B, so a read between the two B responses that shows the older value fails. No test presents such writes. Found by reading the model |

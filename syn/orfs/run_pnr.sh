@@ -36,11 +36,21 @@ cd "$work"
 rm -rf results/asap7/"$unit"/pnr logs/asap7/"$unit"/pnr reports/asap7/"$unit"/pnr \
   objects/asap7/"$unit"/pnr unit.txt flow.log signoff.rpt
 echo "$unit $*" > unit.txt
-"${flow[@]}" finish > flow.log 2>&1 || {
+flow_failed() {
   tail -30 flow.log
   echo "pnr $unit: flow FAILED, log $work/flow.log"
   exit 1
 }
+# With PNR_ROUTE_LOCK set to a file, the flow runs to global route, then holds an
+# flock on that file through detailed routing to the end, so that layouts started
+# side by side take the machine's memory for their detailed routes one at a time.
+if [ -n "${PNR_ROUTE_LOCK:-}" ]; then
+  "${flow[@]}" grt > flow.log 2>&1 || flow_failed
+  echo "pnr $unit: global route done, waiting for $PNR_ROUTE_LOCK" >> flow.log
+  flock "$PNR_ROUTE_LOCK" "${flow[@]}" finish >> flow.log 2>&1 || flow_failed
+else
+  "${flow[@]}" finish > flow.log 2>&1 || flow_failed
+fi
 
 # timing of the routed design at each corner, and unrouted nets
 export WC_LIBS=$("${flow[@]}" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')

@@ -110,6 +110,10 @@ module tb_gate;
   localparam logic [11:0] WinLockAcq = 12'h010;
   localparam logic [11:0] WinLockRel = 12'h018;
   localparam logic [11:0] WinAmo = 12'h020;
+  localparam logic [11:0] WinWaitAddr = 12'h028;
+  localparam logic [11:0] WinRangeAdd = 12'h030;
+  localparam logic [11:0] WinRangeBegin = 12'h038;
+  localparam logic [11:0] WinRangeEnd = 12'h040;
   localparam logic [11:0] WinBarrier = 12'h048;
   localparam logic [11:0] WinStatus = 12'h050;
   localparam logic [11:0] WinResult = 12'h058;
@@ -124,6 +128,9 @@ module tb_gate;
   localparam logic [3:0] AmoLoad = 4'd0;
   localparam logic [3:0] AmoAdd = 4'd2;
 
+  localparam logic [1:0] WakeNone = 2'd0;
+  localparam logic [1:0] WakeOne = 2'd1;
+
   localparam logic [1:0] RespOkay = 2'b00;
 
   // APB registers
@@ -132,7 +139,9 @@ module tb_gate;
   localparam logic [11:0] CsrInitStatus = 12'h00C;
   localparam logic [11:0] CsrSliceBase = 12'h100;
   localparam logic [11:0] CntAcq = 12'h00;
+  localparam logic [11:0] CntRangeBlocked = 12'h08;
   localparam logic [11:0] CntAmo = 12'h0C;
+  localparam logic [11:0] CntWait = 12'h10;
   localparam logic [11:0] CntBarrier = 12'h14;
 
   // Test objects, all homed at slice 0 on node 5 (x 1, y 1). TileB sits on node
@@ -147,15 +156,30 @@ module tb_gate;
   localparam logic [8:0] BarrierId = 9'd6;
   localparam int BarrierSlice = 0;
 
+  // TileB's group holds two items, and TileA's one item overlaps the second
+  localparam logic [4:0] RangeDomain = 5'd1;
+  localparam int RangeSlice = RangeDomain >> 2;
+  localparam logic [39:0] RangeBaseFirst = 40'h2000;
+  localparam logic [39:0] RangeBaseSecond = 40'h2100;
+  localparam logic [63:0] RangeSizeB = 64'h40;
+  localparam logic [39:0] RangeBaseA = 40'h2120;
+  localparam logic [63:0] RangeSizeA = 64'h10;
+
   // message codes and router ports
   localparam logic [4:0] MsgAcq = 5'd0;
   localparam logic [4:0] MsgRel = 5'd1;
   localparam logic [4:0] MsgStat = 5'd2;
   localparam logic [4:0] MsgAmo = 5'd3;
+  localparam logic [4:0] MsgWait = 5'd4;
+  localparam logic [4:0] MsgRangeItem = 5'd6;
+  localparam logic [4:0] MsgRangeBegin = 5'd7;
+  localparam logic [4:0] MsgRangeEnd = 5'd8;
   localparam logic [4:0] MsgBarrier = 5'd9;
   localparam logic [4:0] MsgGrant = 5'd20;
   localparam logic [4:0] MsgRelDone = 5'd21;
   localparam logic [4:0] MsgAmoRsp = 5'd23;
+  localparam logic [4:0] MsgWaitRsp = 5'd24;
+  localparam logic [4:0] MsgRangeRsp = 5'd25;
   localparam logic [4:0] MsgBarrierRsp = 5'd26;
   localparam int NumMsgs = 32;
   localparam int PortSouth = 3;
@@ -400,6 +424,12 @@ module tb_gate;
   logic slice_req_valid;
   logic slice_req_ready;
   logic [176:0] slice_req;
+  logic slice_fwd_valid;
+  logic slice_fwd_ready;
+  logic [40:0] slice_fwd;
+  logic slice_rsp_valid;
+  logic slice_rsp_ready;
+  logic [96:0] slice_rsp;
   logic [179:0] south_link;
 
   assign agent_req_valid = `CMG_GATE_AGENT(req_valid_o);
@@ -411,24 +441,34 @@ module tb_gate;
   assign slice_req_valid = `CMG_GATE_SLICE(req_valid_i);
   assign slice_req_ready = `CMG_GATE_SLICE(req_ready_o);
   assign slice_req = `CMG_GATE_SLICE(req_i);
+  assign slice_fwd_valid = `CMG_GATE_SLICE(fwd_valid_o);
+  assign slice_fwd_ready = `CMG_GATE_SLICE(fwd_ready_i);
+  assign slice_fwd = `CMG_GATE_SLICE(fwd_o);
+  assign slice_rsp_valid = `CMG_GATE_SLICE(rsp_valid_o);
+  assign slice_rsp_ready = `CMG_GATE_SLICE(rsp_ready_i);
+  assign slice_rsp = `CMG_GATE_SLICE(rsp_o);
   assign south_link = `CMG_GATE_ROUTER_IN(PortSouth);
 
   integer tile_beats;
   integer slice_flits;
   integer handoffs_from_a;
+  integer wake_ones_to_b;
   integer agent_sent[NumMsgs];
   integer agent_taken[NumMsgs];
   integer slice_taken[NumMsgs];
+  integer slice_sent[NumMsgs];
   integer crossed_from_a[NumMsgs];
 
   initial begin
     tile_beats = 0;
     slice_flits = 0;
     handoffs_from_a = 0;
+    wake_ones_to_b = 0;
     for (int m = 0; m < NumMsgs; m++) begin
       agent_sent[m] = 0;
       agent_taken[m] = 0;
       slice_taken[m] = 0;
+      slice_sent[m] = 0;
       crossed_from_a[m] = 0;
     end
   end
@@ -450,10 +490,20 @@ module tb_gate;
         if (agent_rsp[96:92] == MsgGrant && agent_rsp[66] === 1'b1 && agent_rsp[85:80] == TileA) begin
           handoffs_from_a = handoffs_from_a + 1;
         end
+        if (agent_rsp[96:92] == MsgWaitRsp && agent_rsp[71:68] == StOk &&
+            agent_rsp[65] === 1'b1) begin
+          wake_ones_to_b = wake_ones_to_b + 1;
+        end
       end
       if (slice_req_valid === 1'b1 && slice_req_ready === 1'b1) begin
         slice_flits = slice_flits + 1;
         slice_taken[slice_req[176:172]] = slice_taken[slice_req[176:172]] + 1;
+      end
+      if (slice_fwd_valid === 1'b1 && slice_fwd_ready === 1'b1) begin
+        slice_sent[slice_fwd[40:36]] = slice_sent[slice_fwd[40:36]] + 1;
+      end
+      if (slice_rsp_valid === 1'b1 && slice_rsp_ready === 1'b1) begin
+        slice_sent[slice_rsp[96:92]] = slice_sent[slice_rsp[96:92]] + 1;
       end
       if (south_link[179] === 1'b1 && south_link[178:177] == VcReq &&
           south_link[165:160] == TileA) begin
@@ -462,14 +512,53 @@ module tb_gate;
     end
   end
 
+  function automatic [8*12-1:0] msg_name(input integer m);
+    case (m)
+      0: msg_name = "ACQ";
+      1: msg_name = "REL";
+      2: msg_name = "STAT";
+      3: msg_name = "AMO";
+      4: msg_name = "WAIT";
+      5: msg_name = "WAKE_RETURN";
+      6: msg_name = "RANGE_ITEM";
+      7: msg_name = "RANGE_BEGIN";
+      8: msg_name = "RANGE_END";
+      9: msg_name = "BARRIER";
+      10: msg_name = "PURGE";
+      16: msg_name = "FWD";
+      20: msg_name = "GRANT";
+      21: msg_name = "REL_DONE";
+      22: msg_name = "NACK";
+      23: msg_name = "AMO_RSP";
+      24: msg_name = "WAIT_RSP";
+      25: msg_name = "RANGE_RSP";
+      26: msg_name = "BARRIER_RSP";
+      27: msg_name = "PURGE_DONE";
+      28: msg_name = "ERR_RSP";
+      default: msg_name = "unknown";
+    endcase
+  endfunction
+
   // each phase of the test must move beats at TileB's port and flits into the slice
   integer phase_beats;
   integer phase_flits;
+  integer sent_before[NumMsgs];
+  integer taken_before[NumMsgs];
+  integer slice_taken_before[NumMsgs];
+  integer slice_sent_before[NumMsgs];
+  integer crossed_before[NumMsgs];
 
   task automatic phase_begin;
     begin
       phase_beats = tile_beats;
       phase_flits = slice_flits;
+      for (int m = 0; m < NumMsgs; m++) begin
+        sent_before[m] = agent_sent[m];
+        taken_before[m] = agent_taken[m];
+        slice_taken_before[m] = slice_taken[m];
+        slice_sent_before[m] = slice_sent[m];
+        crossed_before[m] = crossed_from_a[m];
+      end
     end
   endtask
 
@@ -481,6 +570,63 @@ module tb_gate;
         $display("ERROR [cycle %0d] %0s did not pass tile %0d and slice %0d", cycle, name, TileB,
                  LockSlice);
         errors = errors + 1;
+      end
+      for (int m = 0; m < NumMsgs; m++) begin
+        if (agent_sent[m] != sent_before[m] || agent_taken[m] != taken_before[m] ||
+            slice_taken[m] != slice_taken_before[m] || slice_sent[m] != slice_sent_before[m] ||
+            crossed_from_a[m] != crossed_before[m]) begin
+          $display(
+              "  %0s %0s: tile %0d sent %0d took %0d, slice %0d took %0d sent %0d, tile %0d through node %0d %0d",
+              name, msg_name(m), TileB, agent_sent[m] - sent_before[m],
+              agent_taken[m] - taken_before[m], LockSlice, slice_taken[m] - slice_taken_before[m],
+              slice_sent[m] - slice_sent_before[m], TileA, TileB,
+              crossed_from_a[m] - crossed_before[m]);
+        end
+      end
+    end
+  endtask
+
+  // exact message counts of a phase, zero for every message not named
+  integer want_sent[NumMsgs];
+  integer want_taken[NumMsgs];
+  integer want_slice_taken[NumMsgs];
+  integer want_slice_sent[NumMsgs];
+  integer want_crossed[NumMsgs];
+
+  task automatic want_nothing;
+    begin
+      for (int m = 0; m < NumMsgs; m++) begin
+        want_sent[m] = 0;
+        want_taken[m] = 0;
+        want_slice_taken[m] = 0;
+        want_slice_sent[m] = 0;
+        want_crossed[m] = 0;
+      end
+    end
+  endtask
+
+  task automatic count_match(input [8*16-1:0] name, input integer m, input [8*40-1:0] where,
+                             input integer count, input integer expected);
+    begin
+      if (count != expected) begin
+        $display("ERROR [cycle %0d] %0s: %0s %0s %0d, expected %0d", cycle, name, msg_name(m),
+                 where, count, expected);
+        errors = errors + 1;
+      end
+    end
+  endtask
+
+  task automatic phase_check(input [8*16-1:0] name);
+    begin
+      for (int m = 0; m < NumMsgs; m++) begin
+        count_match(name, m, "sent by tile B", agent_sent[m] - sent_before[m], want_sent[m]);
+        count_match(name, m, "taken by tile B", agent_taken[m] - taken_before[m], want_taken[m]);
+        count_match(name, m, "taken by the slice", slice_taken[m] - slice_taken_before[m],
+                    want_slice_taken[m]);
+        count_match(name, m, "sent by the slice", slice_sent[m] - slice_sent_before[m],
+                    want_slice_sent[m]);
+        count_match(name, m, "of tile A through tile B's router",
+                    crossed_from_a[m] - crossed_before[m], want_crossed[m]);
       end
     end
   endtask
@@ -684,6 +830,19 @@ module tb_gate;
     amo_cmd = {23'h0, size64, 4'h0, op, 15'h0, addr};
   endfunction
 
+  function automatic logic [63:0] amo_wake_cmd(input logic [16:0] addr, input logic [3:0] op,
+                                               input logic size64, input logic [1:0] wake);
+    amo_wake_cmd = amo_cmd(addr, op, size64) | {18'h0, wake, 44'h0};
+  endfunction
+
+  function automatic logic [63:0] wait_cmd(input logic [16:0] addr, input logic size64);
+    wait_cmd = {23'h0, size64, 23'h0, addr};
+  endfunction
+
+  function automatic logic [63:0] range_cmd(input logic [39:0] base, input logic [4:0] domain);
+    range_cmd = {11'h0, domain, 8'h0, base};
+  endfunction
+
   // old and new word of an AMO on a 64-bit sync word, for the opcodes used here
   function automatic logic [63:0] amo_word(input logic [63:0] word, input logic [16:0] addr,
                                            input logic [3:0] op, input logic size64,
@@ -720,11 +879,17 @@ module tb_gate;
 
   task automatic amo_step(input integer tile, input integer w, input logic [3:0] op,
                           input logic [16:0] addr, input logic size64, input logic [63:0] arg0);
+    amo_wake_step(tile, w, op, addr, size64, arg0, WakeNone);
+  endtask
+
+  task automatic amo_wake_step(input integer tile, input integer w, input logic [3:0] op,
+                               input logic [16:0] addr, input logic size64,
+                               input logic [63:0] arg0, input logic [1:0] wake);
     logic [63:0] expected_result;
     begin
       expected_result = amo_old(sync_word, addr, size64);
       write_ok(tile, window(w, WinArg0), arg0);
-      write_ok(tile, window(w, WinAmo), amo_cmd(addr, op, size64));
+      write_ok(tile, window(w, WinAmo), amo_wake_cmd(addr, op, size64, wake));
       read_expect(tile, window(w, WinWait), status(StOk, 1'b0), "AMO status");
       read_expect(tile, window(w, WinResult), expected_result, "AMO old value");
       sync_word = amo_word(sync_word, addr, op, size64, arg0);
@@ -876,6 +1041,118 @@ module tb_gate;
     count_expect(crossed_from_a[MsgAcq], 1, 1, "ACQ of tile A through tile B's router");
     count_expect(crossed_from_a[MsgAmo], 2, 2, "AMO of tile A through tile B's router");
     count_expect(crossed_from_a[MsgBarrier], 1, 1, "BARRIER of tile A through tile B's router");
+
+    // two-item range group of tile B, with tile A's overlapping group blocked behind it
+    phase_begin();
+    stops_before = gate_stops[TileA];
+    write_ok(TileB, window(4, WinArg0), RangeSizeB);
+    write_ok(TileB, window(4, WinRangeAdd), range_cmd(RangeBaseFirst, RangeDomain));
+    write_ok(TileB, window(4, WinRangeAdd), range_cmd(RangeBaseSecond, RangeDomain));
+    read_expect(TileB, window(4, WinStatus), status(StIdle, 1'b0), "B collecting");
+    write_ok(TileB, window(4, WinRangeBegin), 64'h0);
+    read_expect(TileB, window(4, WinWait), status(StOk, 1'b1), "B range grant");
+
+    write_ok(TileA, window(4, WinArg0), RangeSizeA);
+    write_ok(TileA, window(4, WinRangeAdd), range_cmd(RangeBaseA, RangeDomain));
+    write_ok(TileA, window(4, WinRangeBegin), 64'h0);
+    repeat (40) @(negedge clk);
+    read_expect(TileA, window(4, WinStatus), status(StPending, 1'b0), "A range blocked");
+    fork
+      axi_read(TileA, window(4, WinWait), status_a, resp_a);
+      begin
+        wait (frozen[TileA] === 1'b1);
+        $display("[cycle %0d] tile %0d clock stopped on its WAIT read", cycle, TileA);
+        repeat (20) @(negedge clk);
+        if (frozen[TileA] !== 1'b1) begin
+          $display("ERROR [cycle %0d] tile %0d restarted while tile %0d holds the range", cycle,
+                   TileA, TileB);
+          errors = errors + 1;
+        end
+        axi_write(TileB, window(4, WinRangeEnd), 64'h0, resp_b);
+      end
+    join
+    if (gate_stops[TileA] == stops_before) begin
+      $display("ERROR [cycle %0d] tile %0d was never gated", cycle, TileA);
+      errors = errors + 1;
+    end
+    if (resp_b !== RespOkay) begin
+      $display("ERROR [cycle %0d] B RANGE_END answered %b", cycle, resp_b);
+      errors = errors + 1;
+    end
+    if (resp_a !== RespOkay || status_a !== status(StOk, 1'b1)) begin
+      $display("ERROR [cycle %0d] A range WAIT read %016h resp %b, expected %016h", cycle,
+               status_a, resp_a, status(StOk, 1'b1));
+      errors = errors + 1;
+    end
+    read_expect(TileB, window(4, WinStatus), status(StOk, 1'b0), "B status after RANGE_END");
+    write_ok(TileA, window(4, WinRangeEnd), 64'h0);
+    read_expect(TileA, window(4, WinStatus), status(StOk, 1'b0), "A status after RANGE_END");
+
+    // RANGE_END has no answer, so its flit is given time to reach the home
+    repeat (40) @(negedge clk);
+    phase_end("range group");
+    want_nothing();
+    want_sent[MsgRangeItem] = 2;
+    want_sent[MsgRangeBegin] = 1;
+    want_sent[MsgRangeEnd] = 1;
+    want_taken[MsgRangeRsp] = 1;
+    want_slice_taken[MsgRangeItem] = 3;
+    want_slice_taken[MsgRangeBegin] = 2;
+    want_slice_taken[MsgRangeEnd] = 2;
+    want_slice_sent[MsgRangeRsp] = 2;
+    want_crossed[MsgRangeItem] = 1;
+    want_crossed[MsgRangeBegin] = 1;
+    want_crossed[MsgRangeEnd] = 1;
+    phase_check("range group");
+
+    // tile B waits on the sync word at its current value, and tile A's AMO wakes it
+    phase_begin();
+    stops_before = gate_stops[TileB];
+    write_ok(TileB, window(5, WinArg0), sync_word);
+    write_ok(TileB, window(5, WinWaitAddr), wait_cmd(SyncAddr, 1'b1));
+    repeat (40) @(negedge clk);
+    read_expect(TileB, window(5, WinStatus), status(StPending, 1'b0), "B waiter recorded");
+    fork
+      axi_read(TileB, window(5, WinWait), status_b, resp_b);
+      begin
+        wait (frozen[TileB] === 1'b1);
+        $display("[cycle %0d] tile %0d clock stopped on its WAIT read", cycle, TileB);
+        repeat (20) @(negedge clk);
+        if (frozen[TileB] !== 1'b1) begin
+          $display("ERROR [cycle %0d] tile %0d restarted before the sync word changed", cycle,
+                   TileB);
+          errors = errors + 1;
+        end
+        amo_wake_step(TileA, 5, AmoAdd, SyncAddr, 1'b1, 64'h0000_0010_0000_0003, WakeOne);
+      end
+    join
+    if (gate_stops[TileB] == stops_before) begin
+      $display("ERROR [cycle %0d] tile %0d was never gated", cycle, TileB);
+      errors = errors + 1;
+    end
+    if (resp_b !== RespOkay || status_b !== status(StOk, 1'b0)) begin
+      $display("ERROR [cycle %0d] B wait WAIT read %016h resp %b, expected %016h", cycle,
+               status_b, resp_b, status(StOk, 1'b0));
+      errors = errors + 1;
+    end
+    repeat (4) @(negedge clk);
+    phase_end("wait on address");
+    want_nothing();
+    want_sent[MsgWait] = 1;
+    want_taken[MsgWaitRsp] = 1;
+    want_slice_taken[MsgWait] = 1;
+    want_slice_taken[MsgAmo] = 1;
+    want_slice_sent[MsgAmoRsp] = 1;
+    want_slice_sent[MsgWaitRsp] = 1;
+    want_crossed[MsgAmo] = 1;
+    phase_check("wait on address");
+    count_expect(wake_ones_to_b, 1, 1, "WAIT_RSP with wake_one taken by tile B");
+
+    // slice counters: one blocked range group, one WAIT and a fourth AMO
+    apb_expect(CsrSliceBase + RangeSlice * 12'h40 + CntRangeBlocked, 32'd1,
+               "RANGE_BLOCKED counter");
+    apb_expect(CsrSliceBase + SyncSlice * 12'h40 + CntWait, 32'd1, "WAIT counter");
+    apb_expect(CsrSliceBase + SyncSlice * 12'h40 + CntAmo, 32'd4, "AMO counter after the wake");
 
     $display("tile %0d gated %0d times, wake rose %0d times; %0d unknown control outputs seen",
              TileB, gate_stops[TileB], wake_rises[TileB], unknown_total);

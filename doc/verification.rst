@@ -734,17 +734,30 @@ outputs with unknown bits are listed and do not fail.
 In Icarus every flop of tb_gate's design starts at X with rst_ni low, and
 the bench requires every control output to be low in reset and known in
 every cycle afterwards. It reads the
-ID and BUILD registers, waits for INIT_STATUS, and then runs four phases on
+ID and BUILD registers, waits for INIT_STATUS, and then runs six phases on
 objects that all live on slice 0 (node 5): an uncontended acquire by tile 13
 and a queued acquire by tile 9, the handoff from tile 13 to tile 9 with tile
-9 gated on its WAIT read, three AMOs on one sync word from both tiles, and a
-two-member barrier. Tile 9 sits between tile 13 and node 5 in the same mesh
-column, so XY routing takes every flit between tile 13 and the slice through
-the router of node 9. Expected values come from the interface specification.
-The bench counts the AXI beats at tile 9 and the request flits into the
-slice in each phase, and fails a phase that has none of either. At the end it
-checks the messages below, taken at the ports of tile 9's agent, of the
-slice and at the south input of node 9's router.
+9 gated on its WAIT read, three AMOs on one sync word from both tiles, a
+two-member barrier, a range group and a wait on address. Tile 9 sits between
+tile 13 and node 5 in the same mesh column, so XY routing takes every flit
+between tile 13 and the slice through the router of node 9. Expected values
+come from the interface specification.
+
+In the range phase tile 9 adds two items of 64 bytes (0x2000 and 0x2100) in
+global domain 1 and is granted. Tile 13 then begins a one-item group at 0x2120
+that overlaps the second item, must read PENDING after 40 cycles, and blocks on
+its WAIT read with its clock stopped. Tile 9 ends its group, and tile 13's WAIT
+read must return OK with hold 1 before both tiles end their groups. In the wait
+phase tile 9 waits on the 64-bit sync word at 0x10 with ARG0 equal to the
+bench's own copy of the word, must read PENDING after 40 cycles and gates on
+its WAIT read. Tile 13 then adds 0x0000001000000003 to the word with wake mode
+one, its RESULT must equal the bench's copy, and tile 9's WAIT read must return
+OK.
+
+The bench counts the AXI beats at tile 9 and the request flits into the slice
+in each phase, and fails a phase that has none of either. After the barrier
+it checks the messages of the first four phases below, taken at the ports of
+tile 9's agent, of the slice and at the south input of node 9's router.
 
 ===========================================  ========
 messages                                     expected
@@ -761,10 +774,53 @@ ACQ, AMO, BARRIER of tile 13 into node 9     1, 2, 1
 ===========================================  ========
 
 Tile 13 sends REL only if its release crossed the FWD that names tile 9, so
-the REL count is a range. The slice counters read over APB must show two
-acquires, three AMOs and one barrier episode. The netlist flattens each
-unpacked port array with element 0 in the highest bits, and the bench and
-``cmg_small_flat.sv`` follow that order.
+the REL count is a range. The slice counters read over APB must then show two
+acquires, three AMOs and one barrier episode.
+
+The range and wait phases are each checked on their own. Every message type
+that a phase moves at tile 9's agent, at the request, forward and response
+ports of the slice or at the south input of node 9's router is printed and
+compared with the table below, and every type not listed must not move.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - messages
+     - range phase
+     - wait phase
+   * - RANGE_ITEM, RANGE_BEGIN, RANGE_END from tile 9
+     - 2, 1, 1
+     -
+   * - RANGE_RSP into tile 9
+     - 1
+     -
+   * - RANGE_ITEM, RANGE_BEGIN, RANGE_END into the slice
+     - 3, 2, 2
+     -
+   * - RANGE_RSP out of the slice
+     - 2
+     -
+   * - RANGE_ITEM, RANGE_BEGIN, RANGE_END of tile 13 into node 9
+     - 1, 1, 1
+     -
+   * - WAIT from tile 9, WAIT_RSP into tile 9
+     -
+     - 1, 1
+   * - WAIT, AMO into the slice
+     -
+     - 1, 1
+   * - AMO_RSP, WAIT_RSP out of the slice
+     -
+     - 1, 1
+   * - AMO of tile 13 into node 9
+     -
+     - 1
+
+The WAIT_RSP into tile 9 must carry status OK and the wake-one flag. The slice
+counters must then show one blocked range group, one wait and four AMOs. The
+netlist flattens each unpacked port array with element 0 in the highest bits,
+and the bench and ``cmg_small_flat.sv`` follow that order.
 
 The whole netlist of cmg_small needs about 27 GB in Icarus, so node mode keeps
 gates where the test traffic runs. These instances take the netlists of make

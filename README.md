@@ -276,25 +276,27 @@ was not rerun on this release.
 | between registers | +583.9 ps | from the read pointer of the queue-lock home's answer queue through the slice merge, the NI's class arbiter and the merge's ready into the barrier's episode queue |
 
 The gate-level run `make gate GATE_MODE=node` runs `dv/gate/tb_gate.sv`
-(acquire, handoff, AMOs and a two-member barrier from tiles 13 and 9, all
-homed on slice 0 at node 5) in Icarus 13, zero-delay without SDF, with ASAP7
-netlists of `make synth` for the tile node `u_top.gen_node[9]` (its tile agent
-and router) and the slice node `u_top.gen_node[5]` (its router and the five
-home units of its slice), and the top's own netlist, which holds all 16 NIs
-and the glue of both slices, in gates too. The other 36 unit instances (15
-tile agents, 14 routers, the home units of the slice at node 10, cmg_csr and
-cmg_recovery_log) run as the RTL elaborated by Yosys (read_slang, proc,
-flatten, no technology mapping), not as gates. The bench counts the messages
-at tile 9's agent ports, at the slice's ports and at node 9's router, so each
-phase is known to pass through the gate-level tile and slice. On the netlists
-of the `make synth` run above (669,987 ASAP7 cells in gates) it passed after
-418 cycles, with every control output known after reset, in 7 min 37 s wall
-on the shared machine (compile 3 min 12 s at 8.3 GB, run 3 min 53 s at
-3.0 GB). Running the bench
-on a netlist first showed
-that it drove tile 15 - t where it meant tile t, because a netlist flattens
-each unpacked port array with element 0 in the highest bits, and the bench
-now follows that order.
+(acquire, handoff, AMOs, a two-member barrier, a two-item range group that
+a second tile waits behind, and a wait woken by a wake-one AMO, from tiles 13
+and 9, all homed on slice 0 at node 5) in Icarus 13, zero-delay without SDF,
+with ASAP7 netlists of `make synth` for the tile node `u_top.gen_node[9]`
+(its tile agent and router) and the slice node `u_top.gen_node[5]` (its
+router and the five home units of its slice), and the top's own netlist,
+which holds all 16 NIs and the glue of both slices, in gates too. The other
+36 unit instances (15 tile agents, 14 routers, the home units of the slice
+at node 10, cmg_csr and cmg_recovery_log) run as the RTL elaborated by Yosys
+(read_slang, proc, flatten, no technology mapping), not as gates. The bench
+counts the messages at tile 9's agent ports, at the slice's request, forward
+and response ports and at node 9's router, so each phase is known to pass
+through the gate-level tile and slice, and the range and wait phases through
+the gate-level range home, AMO unit and waiter. On the netlists of a `make
+synth SYNTH_TOP=cmg_small` run of this release (669,987 ASAP7 cells in gates,
++214.7 ps) it passed after 770 cycles, with every control output known after
+reset, in 13 min wall on a machine shared with two layouts and a CI run
+(compile 5 min 46 s at 8.3 GB, run 6 min 22 s at 3.0 GB). Running the bench
+on a netlist first showed that it drove tile 15 - t where it meant tile t,
+because a netlist flattens each unpacked port array with element 0 in the
+highest bits, and the bench now follows that order.
 `make gate GATE_MODE=units` takes each unit's netlist from X through reset,
 and every control output is known afterwards.
 
@@ -334,9 +336,9 @@ Weaknesses found by reading or by the benches, not yet covered:
   layout.
 - Synthesis merges the four identical per-row copies of the configuration
   register in cmg_top into one, which undoes the per-row registering.
-- The gate-level run is zero-delay without SDF and short. The range home and
-  the waiter are in gates but see no range or wait operation, and the
-  handoff GRANT crosses the gate-level router and tile, not the slice.
+- The gate-level run is zero-delay without SDF and short. Its range group
+  and its wait each run once, and the handoff GRANT crosses the gate-level
+  router and tile, not the slice.
 - The network latency sweep derives its rounds and its disjointness check
   from one XY path function of the bench, so a wrong path would be caught
   only by the exact latency check or the path length check.

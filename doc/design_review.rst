@@ -175,8 +175,7 @@ Architecture
        home at about three times the estimate at 4 domains. The reduced
        preset builds 2 domain banks of 16 entries, where the named domains
        of a slice share banks, and range_alias checks the sharing. make pnr
-       PNR_UNIT=cmg_range_home lays it out, and that layout has not
-       finished.
+       PNR_UNIT=cmg_range_home lays it out, and it meets every check.
 
 Later changes
 =============
@@ -377,3 +376,15 @@ Later changes
        tile agent's synthesis times the path whole and meets it, and a
        layout of cmg_agent_core whole was not run. The README lists the miss.
      - make pnr PNR_UNIT=cmg_agent_window, make synth SYNTH_TOP=cmg_small
+   * - 19
+     - The detailed route of cmg_range_home at CmgCfgReduced needs about
+       12 GB. It could not finish beside another detailed route on the
+       24 GB layout machine, and earlier runs were stopped for memory or
+       waited for it.
+     - medium
+     - syn/orfs/run_pnr.sh takes a lock file (PNR_ROUTE_LOCK) for the
+       detailed route and the steps after it, so that layouts started side
+       by side route one at a time. The range home then routed to the end
+       with no RTL change.
+     - make pnr PNR_UNIT=cmg_range_home (36,161 cells, +353.4 ps setup and
+       +20.1 ps hold at the slow corner, 0 DRC, 0 unrouted)

@@ -235,6 +235,7 @@ no logic cell in its 2 um halo.
 | cmg_agent_next | tile-agent submodule | 8,621 | 992.8 | +61.6 | +14.4 | +258.1 | +5.6 | 0 | 0 | met at the second attempt, -41.3 ps at the first |
 | cmg_amo_unit | whole, 18 macros | 15,252 | 6,953.8 | +354.6 | +8.0 | +412.9 | +7.3 | 0 | 0 | met |
 | cmg_waiter | whole, CmgCfgReduced | 25,053 | 3,488.9 | +812.9 | +16.8 | +1,139.0 | +14.5 | 0 | 0 | met |
+| cmg_range_home | whole, CmgCfgReduced | 36,161 | 5,000.3 | +353.4 | +20.1 | +928.6 | +14.6 | 0 | 0 | met |
 
 `make pnr` lists every unit and how it goes. Most go whole at the small
 preset, the barrier and the router among them. The tile agent goes as its six

@@ -91,9 +91,9 @@ simulation adds the macro model with `dv/cmg_sim.f`.
 - A 5-port mesh router with three virtual channels, credit flow control and
   a 2-cycle hop, and network interfaces that add no cycle at zero load.
 
-`make pnr` is built, and 19 of its 21 units meet every check in layout.
-cmg_agent_window misses setup after global route and cmg_range_home has no
-finished detailed route (see the known issues), so no release is tagged.
+`make pnr` is built, and 20 of its 21 units meet every check in layout.
+cmg_agent_window misses setup after global route (see the known issues), so
+no release is tagged.
 
 ## Running
 
@@ -309,7 +309,7 @@ failing CI.
 
 | item | kind | reason |
 |---|---|---|
-| make pnr | two layouts not met | 19 of the 21 units meet every check, as the layout table gives. cmg_agent_window (30,007 cells after placement) misses setup at the slow corner by 582.2 ps after global route, on the path from reg_wr_i to launch_req_o that passes straight through the unit and gets 20% of the period from the SDC's port budgets. The tile agent's synthesis times the same path whole and meets (+285.1 ps in make synth). A layout of cmg_agent_core whole (46,531 cells), which would time it as the tile agent sees it, was not run. cmg_range_home at CmgCfgReduced (37,809 cells) reached detailed routing with +326.9 ps of setup and +20.2 ps of hold slack after global route, but its route, which needs about as much memory as the router's 14.7 GB, could start only after those of the waiter and the AMO unit and would have ended after this release was written. Earlier runs of both were stopped by the out-of-memory killer or waited for memory. The figures are from the flow's global-route reports of `make pnr`. No release is tagged |
+| make pnr | one layout not met | 20 of the 21 units meet every check, as the layout table gives. cmg_agent_window (30,007 cells after placement) misses setup at the slow corner by 582.2 ps after global route, on the path from reg_wr_i to launch_req_o that passes straight through the unit and gets 20% of the period from the SDC's port budgets. The tile agent's synthesis times the same path whole and meets (+285.1 ps in make synth), and a layout of cmg_tile_agent whole reached detailed routing with +94.8 ps of setup slack after global route, but had not finished when this release was written. No release is tagged |
 | gate-level test of the whole netlist | not run, one tile node and one slice node instead | Icarus stopped at its 8 GB limit after 1 min 41 s compiling the 2.47 million-cell netlist of cmg_small, and about 27 GB would be needed. The gate-level run through one tile node and one slice node is described below the layout table |
 | range home proofs | bounded | range_overlap, range_group and range_order are bounded at 16, 14 and 15 cycles, which reach a two-item grant and a refused overlap but neither a wake pass nor the capacity block. The range bench checks these with the same properties as concurrent SVA and with its own model, and the top-level tests with the reference model |
 | waiter proofs | smaller table | waiter_answer and waiter_wake_order close by k-induction on a 4-entry table. At 8 and 32 entries they did not finish in seven minutes. The concurrent SVA of the same properties runs at full size in the waiter bench. Every recorded WAIT answered at least once (a liveness property) is not proved |

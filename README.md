@@ -315,7 +315,7 @@ failing CI.
 | waiter proofs | smaller table | waiter_answer and waiter_wake_order close by k-induction on a 4-entry table. At 8 and 32 entries they did not finish in seven minutes. The concurrent SVA of the same properties runs at full size in the waiter bench. Every recorded WAIT answered at least once (a liveness property) is not proved |
 | M29 | waived mutant | the extra loop pass reads an out-of-range bank entry, which Verilator returns as the in-range one, so no simulation can kill it, and eqy cannot prove it through the X. The reason is in `dv/mutants/waivers.tsv` |
 | mutant split | rule not met | 14 of the 30 rows are in control logic and 16 in data paths, one short of half, because the draws of dv/mutants/draws.sh asked for 14 control lines in all. Draws only add rows and the table holds 30, so the split stays |
-| CI CPU time | missed target after the second attempt | 9,142 s (152 minutes) of CPU in the last rehearsal, against the 150 minutes that leave a machine with 2 cores a margin inside the 120-minute limit (184 minutes before the first attempt, 160 after it). On 2 cores the run would need at least 76 minutes. The second attempt shares the compiler cache between the test builds and the mutant copies, compiles the simulation C++ without exceptions and builds one precompiled header per build, which took the builds from 3,625 to 3,310 s and the mutants from 1,783 to 1,279 s. The tests rose from 2,719 to 3,060 s. Five new tests take 81 s of it, and the rest, spread over most top-level tests, was not traced. Profiles of the longest tests put over 85% of their CPU in the design's C++, which is compiled at -O0 because the testbench's coroutines take gcc over half an hour at -Os |
+| CI CPU time | missed target after the second attempt | 9,142 s (152 minutes) of CPU in the last rehearsal on an idle machine, against the 150 minutes that leave a machine with 2 cores a margin inside the 120-minute limit (184 minutes before the first attempt, 160 after it). On 2 cores the run would need at least 76 minutes. The second attempt shares the compiler cache between the test builds and the mutant copies, compiles the simulation C++ without exceptions and builds one precompiled header per build, which took the builds from 3,625 to 3,310 s and the mutants from 1,783 to 1,279 s. The tests rose from 2,719 to 3,060 s. Five new tests take 81 s of it, and the rest, spread over most top-level tests, was not traced. Profiles of the longest tests put over 85% of their CPU in the design's C++, which is compiled at -O0 because the testbench's coroutines take gcc over half an hour at -Os. This release's own rehearsal (.ci/run on a clean clone of 8f95a85 with an empty HOME, the same tests as the tagged RTL) passed with 290 tests, 15 formal runs, coverage and every mutant, but it shared the 8 cores with two layouts, a synthesis, a gate-level run and the model checks, and took 4,840 s wall and 10,614 s (176 minutes) of CPU, so it gives no idle figure |
 | top-level test builds | CI time | Verilator 5.052 writes every scheduled function once per instance, so the C++ of top_small is 136 MB, of which the tile agents take 34 MB and the slices 27 MB. Its hierarchical mode stops with an internal error on the type parameters. The top-level builds now compile in 4 jobs, which cut the peak memory of top_small from 3.06 to 1.82 GB |
 | model_read_racing_relaunch | model weakness | when a window is launched again before the B of its earlier launch, the reference model keeps only the state before the last launch, so it can reject a value from an earlier state or take an ambiguous value as the last launch's outcome. No test presents such writes. Found by reading the model |
 | model_read_racing_writes | model weakness | with two writes to one window open at once, the reference model ends the race of an ARG0, ARG1 or STATUS read at the first B, so a read between the two B responses that shows the older value fails. No test presents such writes. Found by reading the model |

@@ -163,9 +163,10 @@ gate:
 
 # outside CI: stock ASAP7 layout of the distinct units of the small build, one after
 # another, each in $(BUILD)/pnr/<unit>. A unit past 40,000 cells goes at the reduced
-# preset or as its submodules.
+# preset or as its submodules. The tile agent goes whole, about 50,000 cells, because
+# the launch path passes straight through its window unit.
 PNR_UNITS = cmg_csr cmg_recovery_log cmg_noc_ni cmg_noc_ni_slice cmg_noc_router \
-            cmg_axi_sub cmg_gate_ctl cmg_recovery cmg_agent_next cmg_agent_msg cmg_agent_window \
+            cmg_tile_agent \
             cmg_slice_dispatch cmg_slice_events cmg_slice_local cmg_slice_merge \
             cmg_slice_errors cmg_amo_unit cmg_qlock_home cmg_barrier cmg_waiter cmg_range_home
 PNR_UNIT ?= $(PNR_UNITS)

@@ -371,11 +371,13 @@ Later changes
        gives it the 20% of the period that the port budgets leave, and it
        misses setup by 582.2 ps after global route.
      - medium
-     - Not fixed. A register on the path would add a cycle to the acquire,
-       which measures exactly 4h + 12 against its bound of 4h + 12. The
-       tile agent's synthesis times the path whole and meets it, and a
-       layout of cmg_agent_core whole was not run. The README lists the miss.
-     - make pnr PNR_UNIT=cmg_agent_window, make synth SYNTH_TOP=cmg_small
+     - The tile agent is laid out whole, with the wires between its
+       submodules, so the path is timed as the tile agent sees it. No RTL
+       change was needed, and the acquire still measures exactly 4h + 12. A
+       register on the path would have added a cycle to it.
+     - make pnr PNR_UNIT=cmg_tile_agent (50,300 cells, +110.5 ps setup and
+       +4.1 ps hold at the slow corner, 0 DRC, 0 unrouted), make synth
+       SYNTH_TOP=cmg_small, top_acquire_latency
    * - 19
      - The detailed route of cmg_range_home at CmgCfgReduced needs about
        12 GB. It could not finish beside another detailed route on the

@@ -1355,11 +1355,15 @@ fakeregfile liberty, which has one corner only.
 
 An ASAP7 layout of 60,000 cells needs about 18 GB of the 24 GB of a build
 machine, and the detailed route of the whole router peaked at 14.7 GB. The
-tile agent, the waiter and the range home, each far past 40,000 cells at
-full size, therefore go as submodules or at the reduced preset
-(``CmgCfgReduced``). The router, just past 40,000 cells, goes whole, because
-a layout of its two halves leaves the paths between them untimed (case 10 of
-the Camiguin-SYNC design review).
+waiter and the range home, each far past 40,000 cells at full size,
+therefore go at the reduced preset (``CmgCfgReduced``). The router and the
+tile agent, at about 41,000 and 50,000 cells, go whole, because a layout of
+their parts leaves the paths between them untimed (cases 10 and 18 of the
+Camiguin-SYNC design review). With ``PNR_ROUTE_LOCK`` set to a file,
+``run_pnr.sh`` runs to global route and then holds a lock on that file
+through the detailed route and the steps after it, so that layouts started
+side by side take the machine's memory for their detailed routes one at a
+time.
 
 ================  ===========================================
 unit              laid out as
@@ -1368,9 +1372,7 @@ cmg_csr           whole
 cmg_recovery_log  whole
 cmg_noc_ni        whole, without and with a slice
 cmg_noc_router    whole
-cmg_tile_agent    cmg_axi_sub, cmg_gate_ctl, cmg_recovery,
-                  cmg_agent_next, cmg_agent_msg and
-                  cmg_agent_window
+cmg_tile_agent    whole
 cmg_slice         cmg_slice_dispatch, cmg_slice_events,
                   cmg_slice_local, cmg_slice_merge and
                   cmg_slice_errors, without the home units
@@ -1381,8 +1383,7 @@ cmg_waiter        reduced preset
 cmg_range_home    reduced preset
 ================  ===========================================
 
-cmg_slice and cmg_tile_agent hold only instances, apart from the 23 cells of
-the tile agent's clock-gate control, which cmg_gate_ctl's layout holds. The
+cmg_slice holds only instances. The
 reset synchronizers, the per-tile doorbell and error-interrupt flops and the
 per-row configuration registers of cmg_top (492 cells in all) are not laid
 out, because each belongs to one tile or one row. The large build is

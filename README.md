@@ -91,9 +91,10 @@ simulation adds the macro model with `dv/cmg_sim.f`.
 - A 5-port mesh router with three virtual channels, credit flow control and
   a 2-cycle hop, and network interfaces that add no cycle at zero load.
 
-`make pnr` is built, and 20 of its 21 units meet every check in layout.
-cmg_agent_window misses setup after global route (see the known issues), so
-no release is tagged.
+This is release 1.0, tagged `v1.0`. It contains every feature above on both
+builds, with the results below measured on its RTL. Every one of the 16 units
+of `make pnr` meets every check in layout, and the known issues below hold no
+data corruption or hang.
 
 ## Running
 
@@ -225,29 +226,38 @@ no logic cell in its 2 um halo.
 | cmg_slice_events | whole, 30% utilization | 1,068 | 108.9 | +1,223.3 | +24.1 | +1,318.2 | +20.4 | 0 | 0 | met |
 | cmg_slice_errors | whole | 1,805 | 257.1 | +254.8 | +20.0 | +370.1 | +17.2 | 0 | 0 | met |
 | cmg_slice_local | whole | 357 | 41.4 | +313.5 | +16.4 | +399.8 | +18.9 | 0 | 0 | met |
-| cmg_gate_ctl | whole | 40 | 4.7 | +410.7 | +8.9 | +442.7 | +9.9 | 0 | 0 | met |
 | cmg_slice_merge | whole | 35 | 3.7 | +275.5 | +6.8 | +379.9 | +11.2 | 0 | 0 | met |
 | cmg_noc_router | whole | 41,062 | 6,069.7 | +572.0 | +31.5 | +1,030.8 | +19.6 | 0 | 0 | met |
-| cmg_recovery | tile-agent submodule | 2,588 | 304.0 | +416.4 | +13.8 | +445.7 | +6.7 | 0 | 0 | met |
-| cmg_axi_sub | tile-agent submodule | 3,718 | 532.5 | +159.6 | +28.0 | +330.3 | +18.6 | 0 | 0 | met |
 | cmg_barrier | whole, 2 macros | 19,584 | 2,997.2 | +170.8 | +10.5 | +827.6 | +6.9 | 0 | 0 | met |
-| cmg_agent_msg | tile-agent submodule | 10,499 | 1,379.9 | +100.0 | +8.1 | +257.6 | +5.5 | 0 | 0 | met |
-| cmg_agent_next | tile-agent submodule | 8,621 | 992.8 | +61.6 | +14.4 | +258.1 | +5.6 | 0 | 0 | met at the second attempt, -41.3 ps at the first |
+| cmg_tile_agent | whole | 50,300 | 6,502.5 | +110.5 | +4.1 | +290.7 | +6.9 | 0 | 0 | met |
 | cmg_amo_unit | whole, 18 macros | 15,252 | 6,953.8 | +354.6 | +8.0 | +412.9 | +7.3 | 0 | 0 | met |
 | cmg_waiter | whole, CmgCfgReduced | 25,053 | 3,488.9 | +812.9 | +16.8 | +1,139.0 | +14.5 | 0 | 0 | met |
 | cmg_range_home | whole, CmgCfgReduced | 36,161 | 5,000.3 | +353.4 | +20.1 | +928.6 | +14.6 | 0 | 0 | met |
 
 `make pnr` lists every unit and how it goes. Most go whole at the small
-preset, the barrier and the router among them. The tile agent goes as its six
-submodules, because cmg_agent_core is 46,531 cells at the small preset. The
-logic of cmg_agent_core outside its submodules maps to no cell, and that of
-cmg_tile_agent to 23 cells of the clock-gate control, so the submodule
-layouts hold every cell of the tile agent but not the wires between them. The
+preset, the barrier, the router and the tile agent among them. The tile agent
+goes whole, about 50,000 cells, with its AXI front end, clock-gate control,
+windows, NEXT registers, message unit and recovery and the wires between
+them, because the launch path from the register write to the launch request
+passes straight through its window unit, which a layout of that unit alone
+gives only 20% of the period. The
 waiter (122,402 cells at the small preset) and the range home (37,840 cells
 with the reduced preset's 2 domain banks) go at `CmgCfgReduced`. The slice's
 dispatch queues and event register are modules of their own, so cmg_slice
 holds only instances. The rows of cmg_noc_ni come from runs before the report
 checked macros.
+
+The rows of cmg_tile_agent and cmg_range_home come from this release's runs,
+started side by side with `PNR_ROUTE_LOCK` so that their detailed routes ran
+one after the other. The range home's detailed route took 93 minutes at
+12.0 GB with the default 3 threads, and the tile agent's 47 minutes at
+16.5 GB with 8 threads (`NUM_CORES=8`). The units laid out before them were
+run on earlier RTL. Since the landing at 875df51, whose README gave those
+rows, their RTL changed only in the names of widths and fields and in the
+place of assertions, and Yosys proved each of them equivalent between that
+RTL and this release's (read_slang, proc, flatten, then equiv_make,
+equiv_simple and equiv_induct, with the macro as a black box). The AMO unit
+and the waiter were laid out on this release's RTL.
 
 Of the small build's cells, 492 (211 of them flops, 95.8 um2) are in no
 layout row, and all are in cmg_top: the subsystem reset synchronizer, a
@@ -309,7 +319,6 @@ failing CI.
 
 | item | kind | reason |
 |---|---|---|
-| make pnr | one layout not met | 20 of the 21 units meet every check, as the layout table gives. cmg_agent_window (30,007 cells after placement) misses setup at the slow corner by 582.2 ps after global route, on the path from reg_wr_i to launch_req_o that passes straight through the unit and gets 20% of the period from the SDC's port budgets. The tile agent's synthesis times the same path whole and meets (+285.1 ps in make synth), and a layout of cmg_tile_agent whole reached detailed routing with +94.8 ps of setup slack after global route, but had not finished when this release was written. No release is tagged |
 | gate-level test of the whole netlist | not run, one tile node and one slice node instead | Icarus stopped at its 8 GB limit after 1 min 41 s compiling the 2.47 million-cell netlist of cmg_small, and about 27 GB would be needed. The gate-level run through one tile node and one slice node is described below the layout table |
 | range home proofs | bounded | range_overlap, range_group and range_order are bounded at 16, 14 and 15 cycles, which reach a two-item grant and a refused overlap but neither a wake pass nor the capacity block. The range bench checks these with the same properties as concurrent SVA and with its own model, and the top-level tests with the reference model |
 | waiter proofs | smaller table | waiter_answer and waiter_wake_order close by k-induction on a 4-entry table. At 8 and 32 entries they did not finish in seven minutes. The concurrent SVA of the same properties runs at full size in the waiter bench. Every recorded WAIT answered at least once (a liveness property) is not proved |

@@ -5,13 +5,13 @@ Camiguin-SYNC interface
 Camiguin-SYNC is a hardware synchronization subsystem for the tiles of a
 many-core mesh. Every tile reaches it through one 4 KiB command page on an
 AXI4 subordinate port, and a set of home slices on the same mesh serializes
-the work. The subsystem provides FIFO queue locks, address-range locks, far
-atomic operations on a dedicated sync memory, wait-on-address and barriers.
-A core that blocks on an operation can have its clock stopped by the tile's
-clock controller, and the subsystem wakes it when the operation completes.
-An APB4 port holds the configuration, the error log and the counters. The
-internal structure is described in the Camiguin-SYNC microarchitecture
-manual.
+the work. The subsystem provides FIFO queue locks with shared and exclusive
+modes, address-range locks, far atomic operations on a dedicated sync memory,
+wait-on-address and barriers. A core that blocks on an operation can have its
+clock stopped by the tile's clock controller, and the subsystem wakes it when
+the operation completes. An APB4 port holds the configuration, the error log
+and the counters. The internal structure is described in the Camiguin-SYNC
+microarchitecture manual.
 
 Builds and placement
 ====================
@@ -193,7 +193,8 @@ has size 0 and ends MISUSE). The data fields of the launch registers are:
 register    bits       field
 ==========  =========  =====================================================
 LOCK_ACQ    [39:0]     lock address, 8-byte aligned
-LOCK_REL    [0]        clear poison
+LOCK_ACQ    [48]       mode, 0 = exclusive (writer), 1 = shared (reader)
+LOCK_REL    [0]        clear poison, ignored on a window holding shared
 AMO         [16:0]     sync byte address, aligned to the operand size
 AMO         [35:32]    opcode (table below)
 AMO         [40]       size, 0 = 32 bits, 1 = 64 bits
@@ -208,7 +209,7 @@ BARRIER     [22:16]    member count, 1 to the number of tiles
 
 Bits not listed are ignored, and RANGE_BEGIN and RANGE_END ignore their data.
 
-STATUS (and the value returned by WAIT) has these fields. Bits [63:6] read
+STATUS (and the value returned by WAIT) has these fields. Bits [63:7] read
 zero.
 
 ======  ======  ==============================================================
@@ -217,6 +218,7 @@ bits    name    meaning
 [3:0]   code    status code (table below)
 [4]     poison  the lock held by this window was granted poisoned
 [5]     hold    the window holds a queue lock or a range group
+[6]     shared  the queue lock held by this window was acquired shared
 ======  ======  ==============================================================
 
 After an AMO completes with OK, RESULT holds the old value of the sync word,
@@ -258,7 +260,7 @@ code  name         meaning
 4     FULL         a home table had no room (range group or waiter entry)
 5     ECC          an uncorrectable error in the sync word, nothing written
 6     NO_NEXT      LOCK_ACQ found no free NEXT register in the tile
-7     DUP_LOCK     LOCK_ACQ of a lock that the tile already holds or waits for
+7     DUP_LOCK     LOCK_ACQ of a lock that the tile already holds or waits for, in any mode
 8     NOT_HELD     LOCK_REL or RANGE_END on a window that holds nothing
 9     MISUSE       a malformed or inconsistent command
 10    UNSUPPORTED  reserved for a build without the home unit, never returned here
@@ -282,9 +284,9 @@ HOLDING     OK               1     a lock grant or a range grant
 DONE        the final code   0     any other completion, refusal or release
 ==========  ===============  ====  ===============================================
 
-The poison bit reads 1 only in HOLDING after a poisoned lock grant. A launch
-beat with at least one strobe set is checked against the window state before
-anything else:
+The poison bit reads 1 only in HOLDING after a poisoned lock grant, and the
+shared bit only in HOLDING after a shared grant. A launch beat with at least
+one strobe set is checked against the window state before anything else:
 
 ==========================  ================================================
 window state                launch writes accepted (all others answer SLVERR)
@@ -333,7 +335,8 @@ without a request:
 
 1. MISUSE if A[2:0] is not zero.
 2. DUP_LOCK if a NEXT register of the tile is waiting for, holding or passing
-   on the same lock (any state except FREE and RELEASING).
+   on the same lock in either mode (any state except FREE, RELEASING and
+   ACTIVATING).
 3. NO_NEXT if no NEXT register is FREE.
 
 Otherwise the window goes PENDING, a FREE NEXT register is taken and ACQ goes
@@ -341,21 +344,22 @@ to the home. The home either grants at once (the lock was free), or queues the
 request behind the current tail, or answers NACK when the lock's set has no
 free way. A NACK is retried by the tile after at least NACK_BACKOFF cycles, as
 often as needed, with the window PENDING throughout. When the grant arrives
-the window becomes HOLDING with code OK, hold 1 and the grant's poison bit.
+the window becomes HOLDING with code OK, hold 1, the grant's poison bit and
+the shared bit of the acquire.
 
 A tile can acquire the same lock again while its own last release of it is
-still completing (the NEXT register is RELEASING), because a RELEASING
-register does not count for DUP_LOCK.
+still completing (the NEXT register is RELEASING, or ACTIVATING after a
+handoff to readers), because such a register does not count for DUP_LOCK.
 
-LOCK_REL on a window HOLDING a lock ends the window at once with OK, hold 0
-and poison 0. If a successor is already known, the grant goes straight to it
-and the home sees nothing. Otherwise REL goes to the home and the NEXT
-register stays busy (RELEASING) until the home frees the lock or a successor
-appears. LOCK_REL on an IDLE or DONE window ends it with NOT_HELD and sends
-nothing.
+LOCK_REL on a window HOLDING a lock ends the window at once with OK, hold 0,
+poison 0 and shared 0. If a successor is already known, the grant goes
+straight to it and the home sees nothing. Otherwise REL goes to the home and
+the NEXT register stays busy (RELEASING) until the home frees the lock or a
+successor appears. LOCK_REL on an IDLE or DONE window ends it with NOT_HELD
+and sends nothing.
 
 Poison marks a lock whose holder was reset under the poison recovery policy.
-Every grant of a poisoned lock shows poison 1 in STATUS until a holder
+Every grant of a poisoned lock shows poison 1 in STATUS until a writer
 releases it with LOCK_REL data[0] = 1 (clear poison). A release without the
 clear passes the poison on to the next holder. A poisoned lock released with
 no waiter keeps its lock-table entry, so the next acquire is granted poisoned.
@@ -363,10 +367,131 @@ If that set is full when another lock needs a way, one such poisoned free
 entry is evicted (which one is free), the mark is lost and an error record
 ErrPoisonEvicted is logged with the evicted lock address.
 
-A set has 4 ways. A NACK happens only when all four ways hold locks that are
-held or have waiters. The lock table is cleared after rst_ni, and until that
-sweep ends (128 cycles) queue-lock requests wait at the home. They are
+A kept entry is evicted only after every window that was granted the lock has
+released it, by LOCK_REL or by a tile reset, and after the REL of the last
+release has reached the home. When the last holders were a reader group
+granted by a writer, the group's ACTIVE must have reached the home as well.
+An eviction therefore comes no earlier than 2h + 4 cycles after the last
+LOCK_REL W beat of the lock, h from the releasing tile to the home. At zero
+load, an ACQ that needs a way in the full set can evict the entry once it
+reaches the home after that REL and, after such a group, once its LOCK_ACQ W
+beat is also accepted at least 2hL cycles after the group's first grant
+(both as described under queue order below). An earlier ACQ cannot evict
+it.
+
+A set has 4 ways. A NACK happens only when every way holds a lock that a tile
+holds or waits for, or whose last release or last reader group's ACTIVE has
+not yet reached the home. The lock table is cleared after rst_ni, and until
+that sweep ends (128 cycles) queue-lock requests wait at the home. They are
 neither NACKed nor dropped.
+
+Shared and exclusive modes
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+LOCK_ACQ with data[48] = 1 acquires the lock shared, as a reader, and with
+data[48] = 0 exclusive, as a writer. A writer holds the lock alone. Readers
+that follow one another in the queue form a group and hold the lock
+together. In both modes the queue order is the order in which the home
+accepts the ACQs, which a test fixes at the ports as described under queue
+order below. A writer is granted after every waiter ahead of it has
+released, and a reader after every writer ahead of it has released. Neither
+mode can therefore starve the other. For exclusive-only use, the limits and
+outcomes of release 1.0 all hold unchanged.
+
+A reader whose ACQ reaches the home while a reader group holds the lock and
+no writer is queued joins that group without waiting for any release. The
+home grants it at once, unless the group's ACTIVE (below) has not reached
+the home yet, in which case the grant can come from the reader queued just
+before it. Any other reader waits behind the last queued writer, in the
+group that the writer's release will grant.
+
+=====================  ===================  ====================================================
+lock passes from       to                   by
+=====================  ===================  ====================================================
+writer                 writer               GRANT from the writer's tile, as in release 1.0
+writer                 first reader of the  GRANT from the writer's tile, followed by ACTIVE to
+                       next group           the home off the handoff path
+reader                 next reader of its   GRANT from the reader's tile as soon as the reader is
+                       group                granted, ahead of its own release
+a group's last reader  writer               GRANT from the home once it has counted every
+                                            release of the group
+=====================  ===================  ====================================================
+
+A reader never grants a writer. Every reader release goes to the home,
+which alone counts the readers of the group that holds the lock, so the
+handoff from a reader group to the writer behind it is the one handoff that
+passes through the home. When a writer grants a group, the home learns of
+it only from that writer's ACTIVE. When a writer queues behind a
+group whose ACTIVE the home has not yet taken, the home sends the group's
+size to the writer ahead of the group (COUNT), which passes it back in its
+ACTIVE.
+
+A reader's grant carries the poison mark as the writer ahead of its group
+passed it on, or as the lock's entry kept it when no writer preceded the
+group, whether the grant comes from that writer, from another reader or
+from the home. Readers never poison or clear a lock. LOCK_REL data[0] is
+ignored on a window holding shared, and a tile reset releases a reader
+without poison under either recovery policy. The writer behind a group is
+granted with the mark the group was granted with, and can clear it.
+
+An ACQ is NACKed in either mode only when its lock has no entry at the home
+and every way of its set is in use, and it is retried after NACK_BACKOFF as
+described above. An ACQ of a lock that has an entry is never NACKed. A tile
+cannot upgrade a shared hold, because a second LOCK_ACQ of the same lock ends
+with DUP_LOCK in any mode. A reader that wants the lock exclusive releases it
+first, and its new ACQ queues behind every ACQ accepted before it.
+
+Queue order
+~~~~~~~~~~~
+
+The home takes the requests of a lock one at a time, and the order in which
+it accepts the ACQs is the queue order in both modes. This order is not seen
+at the ports. ACQs from different tiles can reach the home in either order,
+and a test relies only on the order that the rules below fix. A NACKed ACQ
+takes its place only when a retry is accepted, so the rules apply to ACQs
+that are not NACKed. An ACQ that reaches the home while a window holds the
+lock is never NACKed.
+
+At any load, an ACQ is ahead of another ACQ of the same lock when its window
+was granted before the other's LOCK_ACQ W beat was accepted.
+
+At zero load the messages below arrive at fixed times, with hop counts
+taken to the lock's home. A group's first grant is the edge at which the
+first reader of a reader group is seen granted (its wake_o rises, or a WAIT
+or STATUS read returns HOLDING), and hL is the hop count of the writer that
+granted the group.
+
+==================================================  ============================================
+message                                             arrives
+==================================================  ============================================
+ACQ or REL, at the home                             2h + 4 cycles after the W beat of its launch
+FWD naming an ACQ, at the tile queued just ahead    2(hW + hP) + 10 cycles after that LOCK_ACQ
+of it                                               W beat, hW from the acquiring tile and hP
+                                                    from the tile ahead
+ACTIVE of a writer that knows its reader successor  2hL + 5 cycles after that LOCK_REL W beat
+when its LOCK_REL W beat is accepted, at the home
+first ACTIVE of any reader group granted by a       no later than 2hL cycles after the group's
+writer, at the home                                 first grant
+==================================================  ============================================
+
+Load can only lengthen the first three times, so they are lower bounds at
+any load. The last holds at zero load only.
+
+Two requests of one lock from different tiles, hA and hB hops from the home,
+therefore reach it in the order of their W beats when the second W beat
+(hB) is accepted more than 2(hA - hB) cycles after the first (hA). With
+equal hop counts one cycle is enough. Requests closer together than that can
+reach the home in either order. A request whose W beat is accepted at least
+2hL cycles after a group's first grant reaches the home after that group's
+first ACTIVE. When a writer's ACQ reaches the home behind the group before
+that ACTIVE, a second ACTIVE with the group's size can follow, as in the
+last row of the bounds under Targets.
+
+Zero load means that these messages meet no other message on their way.
+Note that messages of the same lock can delay a request at a router they
+share: a GRANT passed between tiles, a tile's report of its wait (see
+WAIT_SUM) and an answer to the tile at the home's node. A test that relies on
+a margin of one cycle keeps them away from the requests it orders.
 
 Far atomics
 -----------
@@ -630,11 +755,19 @@ Everything else that can meet on one object has the outcome below.
    * - requests
      - outcome
    * - ACQs of one lock from several tiles
-     - Order free. Grants follow the order in which the home accepts the ACQs, and a waiter is granted only after every earlier waiter has held and released.
+     - Order free, except as fixed under queue order. Grants follow the order in which the home accepts the ACQs. A writer is granted only after every earlier waiter has held and released, and a reader only after every earlier writer has.
    * - ACQ after a NACK
      - The NACKed request has no place in the queue until a retry is accepted, so later ACQs can pass it.
-   * - REL and an ACQ of the same lock
-     - Order free. Either the home frees the lock and grants the ACQ, or it forwards the ACQ to the releaser, which grants it. The acquirer is granted exactly once, with the same poison bit either way.
+   * - A writer's REL and an ACQ of the same lock
+     - Order free. Either the home frees the lock and grants the ACQ, or it forwards the ACQ to the releaser, which grants it and, when the acquirer is a reader, then sends ACTIVE. The acquirer is granted exactly once, with the same poison bit either way.
+   * - A reader's REL and an ACQ of the same lock
+     - Order free. A reader's ACQ is granted by the home or by the releasing reader's tile, and a writer's ACQ only after that release. The acquirer is granted exactly once, with the same poison bit either way.
+   * - A reader's ACQ and a writer's ACQ while a reader group holds the lock
+     - Order free. If the home takes the reader's ACQ first, the reader joins the holding group without waiting for a release, and the writer also waits for it. Otherwise the reader waits behind the writer.
+   * - A writer's ACQ and the ACTIVE of the reader group ahead of it
+     - Order free. If the home takes the ACTIVE first, the writer queues behind the group as it stands. Otherwise the group's size reaches the home through the writer ahead of the group (COUNT, then ACTIVE). The writer is granted once, by the home, after every reader of the group has released.
+   * - A reader's REL and the ACTIVE of its group
+     - Order free. A release that reaches the home first is counted against the group, and no writer is granted before the home has taken the ACTIVE and every reader of the group has released.
    * - ACQ of a lock that the tile is still releasing
      - Accepted. The tile joins the queue after its own release, behind any waiter already forwarded to it.
    * - AMOs on one word
@@ -677,6 +810,34 @@ Everything else that can meet on one object has the outcome below.
      - See the clock-gate handshake. The wake is never lost.
    * - Tile reset and an answer in flight
      - The answer is dropped. A lock grant is still taken by the NEXT register and passed on.
+   * - Tile reset and a NEXT register of the tile
+     - The outcome depends on the register's state, as in the table below.
+
+A tile reset leaves every NEXT register of the tile to finish its part of the
+queue without its window. The poison policy is RECOVERY bit 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - register state
+     - writer
+     - reader
+   * - WAITING
+     - Abandoned. When the grant arrives, the lock is passed on at once as a release would, with poison under the poison policy.
+     - Abandoned. When the grant arrives, it is passed to a reader successor as for any reader, and the register then releases with the poison mark of its grant only.
+   * - BACKOFF (NACKed)
+     - Freed at once, because no grant will come.
+     - Freed at once, because no grant will come.
+   * - HELD
+     - Released as LOCK_REL without clear poison, with poison under the poison policy. With a reader successor it also sends the group's ACTIVE to the home.
+     - Released as LOCK_REL, with the poison mark of its grant only.
+   * - RELEASING
+     - Unchanged. It ends on REL_DONE, or on a FWD whose successor it grants with the poison it released with, sending ACTIVE as well when the successor is a reader.
+     - Unchanged. It ends on REL_DONE, or on a FWD. It grants the successor named in that FWD only when the successor is a reader that the home did not grant itself.
+   * - ACTIVATING (granted a reader group, sent ACTIVE without a size)
+     - Unchanged. It ends on ACTIVE_ACK, or on COUNT, after which it sends ACTIVE with the size.
+     - Not reached by a reader.
 
 AXI behaviour
 =============
@@ -802,13 +963,13 @@ passed on. Two cycles after tile_rst_ni falls:
 The tile then runs its recovery sequence:
 
 1. Every NEXT register holding a lock releases it as LOCK_REL would, to the
-   known successor or by REL. Under the poison policy (RECOVERY bit 0) the
-   release carries poison.
+   known successor or by REL. Under the poison policy (RECOVERY bit 0) a
+   writer's release carries poison. A reader's release never adds poison.
 2. Every NEXT register waiting for a lock is abandoned. When its grant
    arrives it passes the lock on at once in the same way, so the tile leaves
    the middle of a queue without reordering the others. The lock it passes
-   on keeps the poison mark of that grant, and under the poison policy it
-   carries poison in any case.
+   on keeps the poison mark of that grant, and under the poison policy a
+   writer's carries poison in any case.
 3. A NEXT register that was NACKed or is waiting out a NACK backoff is freed
    at once, because no grant will come.
 4. A PURGE request goes to every slice. It follows every earlier request of
@@ -936,8 +1097,9 @@ by COUNTER_CLEAR:
 ======  ==============  ======================================================
 offset  name            counts
 ======  ==============  ======================================================
-+0x00   ACQ             ACQs accepted by the home (granted or forwarded)
-+0x04   ACQ_CONTENDED   ACQs that were forwarded to a tail
++0x00   ACQ             ACQs accepted by the home in either mode (granted or queued)
++0x04   ACQ_CONTENDED   ACQs that the home queued instead of granting them
+                        on acceptance, in either mode
 +0x08   RANGE_BLOCKED   range groups that had to wait
 +0x0C   AMO             AMOs executed
 +0x10   WAIT            WAIT requests executed
@@ -945,9 +1107,30 @@ offset  name            counts
 +0x18   WAIT_SUM_LO     sum of wait cycles, bits [31:0]
 +0x1C   WAIT_SUM_HI     sum of wait cycles, bits [63:32]
 +0x20   WAIT_MAX        largest wait in cycles
++0x24   ACQ_SHARED      shared ACQs accepted by the home (also counted in ACQ)
++0x28   DRAIN_GRANT     writers queued right behind a reader group, which the
+                        home grants once that group has released
+                        (reader-to-writer handoffs)
 ======  ==============  ======================================================
 
-Offsets +0x24 to +0x3C of a slice's counters answer PSLVERR.
+Offsets +0x2C to +0x3C of a slice's counters answer PSLVERR.
+
+A reader that the home grants on acceptance looks at the ports like one
+granted by the reader ahead of it, so ACQ_CONTENDED can be predicted exactly
+only where the rules under queue order fix when each ACQ arrives relative to
+the releases and ACTIVEs of its lock. A checker at the ports bounds it from
+below by the ACQs that reached the home while a writer held the lock or
+another ACQ of it waited there, plus the writers' ACQs that reached it while
+a reader held it, and from above by the ACQs that reached the home while the
+lock was not free, a lock being free when no window holds or waits for it and
+its last REL and last group ACTIVE have reached the home. For exclusive-only
+traffic ACQ_CONTENDED counts the ACQs forwarded to a tail, as in release 1.0.
+
+A writer whose ACQ reaches the home after the REL of every reader of a group
+and after the group's ACTIVE finds the lock free. It is granted on
+acceptance and counts in neither ACQ_CONTENDED nor DRAIN_GRANT. A writer
+whose ACQ arrives earlier is counted in both, even when every reader has
+already released at the ports.
 
 WAIT_SUM is one 64-bit counter that saturates as a whole, and WAIT_MAX
 is the largest single wait. A read of WAIT_SUM_LO also stores the high half
@@ -961,9 +1144,11 @@ counted. Three kinds of wait are counted at the slice
 that owns the object:
 
 * A queue-lock wait is measured by the waiter, from its ACQ leaving the tile
-  to its grant arriving, and is reported to the lock's home after every
-  grant passed on from a predecessor. Grants made by the home are not
-  counted.
+  to its grant arriving. It is reported to the lock's home for each grant
+  that the home did not make on accepting the ACQ, that is, for grants
+  passed on by another tile and for those counted in DRAIN_GRANT. A grant
+  made on acceptance, in either mode, is not counted, including that of a
+  writer that finds the lock free after a reader group.
 * A range group that had to wait counts the cycles from the decision that
   made it wait to the decision that granted it, measured at the home. A
   group granted at once, refused or purged is not counted.
@@ -997,9 +1182,59 @@ README gives the measured figures and the tests that measure them.
      - Operations completed per cycle at one slice on one word, 8 tiles driving.
      - 1 per 2 cycles
    * - fairness
-     - All tiles on one lock with a 20-cycle hold. Each waiter is granted within this many handoffs after its ACQ is accepted at the home, and the worst wait in cycles is printed.
+     - All tiles on one lock with a 20-cycle hold, in either mode. Each waiter is granted after at most this many handoffs, counted in groups as below, and the worst wait in cycles is printed.
      - tiles - 1 handoffs
 
 The acquire and handoff targets hold at zero load. The AMO throughput test
 states which tiles drive, because tiles at a home node share its router's
 ejection port.
+
+The fairness row counts the requests ahead of a waiter in groups. A writer
+is one group, and readers queued one after another with no writer between
+them are one group, so exclusive-only use counts one handoff per holder as
+in release 1.0. In that test a tile has at most one request for the lock
+at a time, so the home has accepted at most tiles - 1 groups ahead of any
+request. At the ports a test counts the groups, other than the waiter's own,
+that hold the lock at some edge from the waiter's LOCK_ACQ W beat to its
+grant. A group holds from the grant of its first member to the LOCK_REL W
+beat of its last, and readers granted with no writer granted between them
+are one group. This count cannot exceed the number of groups ahead.
+
+Shared and exclusive queue locks have the bounds below, at zero load, with
+the same conventions. The uncontended acquire and the handoff above are the
+first two rows for exclusive-only use, and their limits are unchanged. Every
+row ends at the edge at which wake_o rises for a WAIT read held on the
+window that is granted, except the first, which ends as the uncontended
+acquire does. Each row holds for the setup that it states, with no tile reset
+and no NACK, and the setups use the times and terms given under queue order.
+For a group that the home granted, hL is 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - path
+     - measured at the ports
+     - limit
+   * - uncontended acquire in either mode, and a reader joining the group that holds the lock with no writer queued
+     - From the edge at which the LOCK_ACQ W beat is accepted to the edge at which RVALID first rises for a WAIT read of that window issued right after, h from tile to home. A joining reader's ACQ reaches the home after the group's first ACTIVE, for which a LOCK_ACQ W beat accepted at least 2hL cycles after the group's first grant is enough, and no exclusive LOCK_ACQ of the lock is pending at any time from that beat to the reader's grant.
+     - 4h + 12 cycles
+   * - writer to writer, and writer to the first reader of the next group
+     - From the edge at which the holder's LOCK_REL W beat is accepted to the next holder's wake, h from holder to next holder. The next holder launches after the holder's grant, no other LOCK_ACQ of the lock is pending from the holder's grant to the next holder's wake, and the holder's LOCK_REL W beat is accepted at least 2(hN + hH) + 12 cycles after the next holder's LOCK_ACQ W beat, hN and hH from the next holder and the holder to the home. The writer's ACTIVE to the home is not on this path.
+     - 2h + 10 cycles
+   * - reader to the next reader of its group
+     - From the edge at which wake_o of a granted reader rises to the wake of the next reader of its group, h' hops apart. The next reader's ACQ reaches the home right after the granted reader's, as fixed under queue order, and its LOCK_ACQ W beat is accepted at least 2(hN + hG) + 14 cycles before the granted reader's wake, hN and hG from the next and the granted reader to the home. Both readers then wait behind a writer.
+     - 2h' + 10 cycles
+   * - last reader of a group to the writer behind it
+     - From the edge at which the last reader's LOCK_REL W beat is accepted to the writer's wake, h1 from reader to home and h2 from home to writer. The writer's ACQ reaches the home after the ACQ of every reader of the group and before the last reader's REL, which arrives after the REL of every other reader, all as fixed under queue order. Both the writer's ACQ and the last reader's REL reach the home after the group's first ACTIVE, for which W beats accepted at least 2hL cycles after the group's first grant are enough.
+     - 2(h1 + h2) + 12 cycles
+   * - writer ahead of a group to the writer behind it, group size returned by COUNT
+     - From the edge at which the LOCK_REL W beat of the writer ahead of the group is accepted to the wake of the writer behind it, hL from the writer ahead to home and h2 from home to the writer behind. The group's first reader queues right behind the writer ahead, with its LOCK_ACQ W beat accepted at least 2(hR + hL) + 12 cycles before that LOCK_REL W beat, hR from that reader to the home. The ACQ of the writer behind is the first to reach the home after those of the group, and its LOCK_ACQ W beat is accepted no later than 2(hL - h2) cycles after that LOCK_REL W beat. Every reader of the group has its LOCK_REL W beat accepted no later than 6hL - 2hk + 9 cycles after that LOCK_REL W beat, hk from that reader to the home.
+     - 6hL + 2h2 + 22 cycles
+
+The fourth row is the one handoff through the home. The last row covers a
+writer behind whose ACQ reaches the home before the ACTIVE of the writer
+ahead of the group, so that the group's size comes back by COUNT. Its setup
+also covers an ACQ that arrives before the writer ahead releases, in which
+case the COUNT waits at the writer ahead and the group's size comes back
+sooner.

@@ -7,7 +7,8 @@ tile node, and some nodes also hold a home slice. A core talks to its own
 tile node through the command page, and the tile node turns each command
 into single-flit messages. The home slice that owns a lock, range domain,
 sync word or barrier serializes the work on it. A lock handoff between
-waiters goes from tile to tile and never passes the home. What is seen at the
+waiters goes from tile to tile and never passes the home, except the
+handoff from a group of readers to the writer behind it. What is seen at the
 ports is defined in the Camiguin-SYNC interface specification, and this
 manual describes how the design produces it.
 
@@ -127,8 +128,8 @@ responses only by tile agents.
 ========  =============  =====  ==========  ===============  =================================
 code      message        class  from, to    tag              payload
 ========  =============  =====  ==========  ===============  =================================
-0         ACQ            req    tile, home  NEXT index       lock address
-1         REL            req    tile, home  NEXT index       lock address, poison
+0         ACQ            req    tile, home  NEXT index       lock address, mode
+1         REL            req    tile, home  NEXT index       lock address, poison, mode, has_succ
 2         STAT           req    tile, home  NEXT index       lock address, wait cycles
 3         AMO            req    tile, home  gen, window      AMO view
 4         WAIT           req    tile, home  gen, window      AMO view (op LOAD, wake none)
@@ -138,7 +139,12 @@ code      message        class  from, to    tag              payload
 8         RANGE_END      req    tile, home  gen, window      range view, domain
 9         BARRIER        req    tile, home  gen, window      barrier view
 10        PURGE          req    tile, home  none             none
-16        FWD            fwd    home, tile  old TAIL index   successor tile and NEXT index
+11        ACTIVE         req    tile, home  NEXT index       lock address, poison, open, group size,
+                                                             drain writer tile and NEXT index
+16        FWD            fwd    home, tile  old TAIL index   successor tile and NEXT index,
+                                                             succ_mode, link_only
+17        COUNT          fwd    home, tile  leader index     group size, drain writer tile and
+                                                             NEXT index
 20        GRANT          rsp    any, tile   NEXT index       poison, handoff
 21        REL_DONE       rsp    home, tile  NEXT index       none
 22        NACK           rsp    home, tile  NEXT index       none
@@ -148,18 +154,21 @@ code      message        class  from, to    tag              payload
 26        BARRIER_RSP    rsp    home, tile  gen, window      status
 27        PURGE_DONE     rsp    home, tile  none             none
 28        ERR_RSP        rsp    home, tile  gen, window      status
+29        ACTIVE_ACK     rsp    home, tile  NEXT index       none
 ========  =============  =====  ==========  ===============  =================================
 
 A GRANT from the home has handoff 0 and one from a predecessor tile has
-handoff 1. The window tag is {generation, window}, and the generation
-changes at every tile reset so that answers to operations from before the
-reset are recognized and dropped.
+handoff 1. The home's grant of a drain writer (rule 7 below) also has
+handoff 1, so that the writer reports its wait with STAT. The window tag is
+{generation, window}, and the generation changes at every tile reset so
+that answers to operations from before the reset are recognized and
+dropped.
 
 Flit format
 -----------
 
 The fields below are the package structs, most significant first. The
-request flit is 177 bits, the forward flit 41 and the response flit 97. Bit
+request flit is 177 bits, the forward flit 49 and the response flit 97. Bit
 positions are within the flit.
 
 =========  ======  ======================================================
@@ -173,8 +182,10 @@ top 25     header  common to every class
 +7:0       tag     {generation[3:0], window[3:0]}, or NEXT index in [2:0]
 =========  ======  ======================================================
 
-The header occupies bits [176:152] of a request, [40:16] of a forward and
-[96:72] of a response, and the payload sits below it.
+The header occupies bits [176:152] of a request, [48:24] of a forward and
+[96:72] of a response, and the payload sits below it. The forward payload
+is 24 bits wide so that COUNT can carry a 10-bit group size beside the
+drain writer.
 
 ===================  ==========  ========================================
 payload view         bits        field
@@ -182,6 +193,12 @@ payload view         bits        field
 lock (request)       [151:112]   lock address
 lock (request)       [111]       poison
 lock (request)       [110:79]    wait cycles (STAT)
+lock (request)       [78]        mode, 1 = shared (ACQ, REL)
+lock (request)       [77]        has_succ (REL of a reader)
+lock (request)       [76]        open (ACTIVE)
+lock (request)       [75:66]     group size (ACTIVE with open 0)
+lock (request)       [65:60]     drain writer tile (ACTIVE with open 0)
+lock (request)       [59:57]     drain writer NEXT index (ACTIVE with open 0)
 AMO (request)        [151:135]   sync byte address
 AMO (request)        [134:131]   opcode
 AMO (request)        [130]       size, 1 = 64 bits
@@ -194,8 +211,12 @@ range (request)      [106:74]    size, 33 bits
 range (request)      [73:70]     item count
 barrier (request)    [151:143]   global barrier id
 barrier (request)    [142:136]   member count
-forward              [15:10]     successor tile
-forward              [9:7]       successor NEXT index
+forward              [23:18]     successor tile (FWD), drain writer tile (COUNT)
+forward              [17:15]     successor NEXT index (FWD), drain writer NEXT
+                                 index (COUNT)
+forward              [14]        succ_mode, 1 = shared (FWD)
+forward              [13]        link_only (FWD)
+forward              [12:3]      group size (COUNT)
 response             [71:68]     status code
 response             [67]        poison
 response             [66]        handoff
@@ -331,21 +352,102 @@ The handoff budget leaves 4 cycles to the target. The top-level tests
 top_acquire_latency and top_handoff_latency measure both figures at the
 ports.
 
+The handoff budget also covers a writer's handoff to the first reader of a
+group, because the writer sends its ACTIVE in the cycle after the GRANT. A
+reader passes its grant on two cycles after the GRANT ejection, in the cycle
+in which its own wake_o rises, so the next reader of the group wakes
+2h' + 4 cycles after it, 6 cycles inside its bound.
+
+The handoff from a reader group to its drain writer, with the group's
+ACTIVE already taken, is at most 2(h1 + h2) + 12 cycles from the last
+reader's LOCK_REL W beat to wake_o at the writer:
+
+=================================================================  ===============
+step                                                               budget
+=================================================================  ===============
+tile agent, LOCK_REL W beat in cycle c to the REL injection        c + 2
+network, reader to home                                            2(h1 + 1)
+lock home, ejection valid in cycle f to the GRANT injection        f + 4
+network, home to writer                                            2(h2 + 1)
+tile agent, GRANT ejection in cycle g to wake_o rising             g + 2
+total                                                              2(h1 + h2) + 12
+=================================================================  ===============
+
+When the drain writer's ACQ reaches the home just ahead of the leader's
+ACTIVE(open), the group size returns by COUNT, and the bound of
+6hL + 2h2 + 22 cycles from the leader's LOCK_REL W beat splits as below. An
+ACQ that reaches the home earlier gives an earlier COUNT, and a COUNT that
+arrives before the leader releases is parked, so this is the longest case.
+The ACTIVE(open) is ejected at the home in cycle f.
+
+=================================================================  ===============
+step                                                               budget
+=================================================================  ===============
+leader, LOCK_REL W beat in cycle c to the ACTIVE(open) injection   c + 3
+network, leader to home                                            2(hL + 1)
+lock home, writer's ACQ in cycle f - 1 to the COUNT injection      f + 3
+network, home to leader                                            2(hL + 1)
+leader, COUNT ejection in cycle g to the ACTIVE(k, W) injection    g + 2
+network, leader to home                                            2(hL + 1)
+lock home, ejection to the GRANT injection                         4
+network, home to writer                                            2(h2 + 1)
+tile agent, GRANT ejection to wake_o rising                        2
+total                                                              6hL + 2h2 + 22
+=================================================================  ===============
+
+Neither budget leaves a cycle to its bound. The arrival times in the
+Camiguin-SYNC interface specification, section Queue order, and the setups of
+its reader-writer bounds follow from the lines of these budgets at zero load.
+
 Queue-lock protocol
 ===================
 
 A lock lives in two kinds of registers. The home keeps a lock entry with the
-lock word, TAIL and a poisoned flag. Each tile keeps 8 NEXT registers, one
-per lock that the tile holds or waits for.
+lock word, TAIL, a poisoned flag and the count of the reader group that
+holds the lock. Each tile keeps 8 NEXT registers, one per lock that the tile
+holds or waits for. A request is a writer's (exclusive) or a reader's
+(shared), and ACQ(W), ACQ(R), REL(W) and REL(R) below name the mode.
+Exclusive-only traffic leaves every reader field at its idle value and
+exchanges the same messages as release 1.0.
 
 ===============  =====  ============================================================
 state            where  contents
 ===============  =====  ============================================================
-lock entry       home   valid, lock word A[39:3], TAIL valid, TAIL tile and NEXT
-                        index, poisoned
-NEXT register    tile   state, lock word, window, successor valid, successor tile
-                        and index, poison, wait counter, NACK backoff counter
+lock entry       home   fields in the table below
+NEXT register    tile   state, mode, lock word, window, successor valid, successor
+                        tile, index, mode and link-only flag, poison, parked COUNT
+                        (valid, group size, drain writer tile and index), wait
+                        counter, NACK backoff counter
 ===============  =====  ============================================================
+
+Lock entry
+----------
+
+============  ====  ==========================================================
+field         bits  contents
+============  ====  ==========================================================
+valid         1     the way holds a lock
+word          37    lock word A[39:3], the tag
+tail          10    valid, tile and NEXT index of the last request queued
+tail_mode     1     TAIL is a reader
+poisoned      1     poison mark for the home's own grants
+count         11    c, signed count of the readers of the active group whose
+                    REL the home has not yet taken
+known_active  1     c holds the whole active group
+drain         10    valid, tile and NEXT index of the writer behind the
+                    active group
+group_size    10    readers queued in a waiting reader group at the tail,
+                    0 when there is none
+leader        9     tile and NEXT index of the writer ahead of that group,
+                    valid while group_size is above 0
+============  ====  ==========================================================
+
+A way is 91 bits. The active group is the reader group that holds the lock,
+and a waiting group is a reader group whose leader has not yet granted it
+or whose ACTIVE the home has not yet taken. A group can take 8 NEXT
+registers of every tile of the large build (512), because abandoned
+registers of a reset tile stay queued while the tile acquires again, so c is
+10 bits plus sign and the group size 10 bits.
 
 Home actions
 ------------
@@ -359,22 +461,24 @@ order of acceptance is the queue order.
 
    * - request and table state
      - action
-   * - ACQ, lock present, TAIL valid
+   * - ACQ(W), lock present, TAIL a writer
      - FWD to TAIL naming the requester, TAIL = requester.
-   * - ACQ, lock present, TAIL empty (kept poisoned)
+   * - ACQ(W), lock present and idle (kept poisoned)
      - GRANT with poison 1, TAIL = requester, poisoned flag cleared.
-   * - ACQ, lock absent, a free way
+   * - ACQ(W), lock absent, a free way
      - Allocate the lowest free way with TAIL = requester, GRANT with poison 0.
-   * - ACQ, lock absent, no free way, a way poisoned with TAIL empty
-     - Evict the lowest such way, log ErrPoisonEvicted, then allocate it as a free way.
-   * - ACQ, lock absent, set full
+   * - ACQ in either mode, lock absent, no free way, an idle way
+     - Evict the lowest idle way, log ErrPoisonEvicted, then allocate it as a free way.
+   * - ACQ in either mode, lock absent, set full
      - NACK.
-   * - REL from TAIL, poison 0
+   * - REL(W) from TAIL, poison 0
      - Free the way, REL_DONE.
-   * - REL from TAIL, poison 1
-     - Keep the entry with TAIL empty and poisoned 1, REL_DONE.
-   * - REL from anyone but TAIL, or lock absent
+   * - REL(W) from TAIL, poison 1
+     - Keep the entry idle with poisoned 1, REL_DONE.
+   * - REL(W) from anyone but TAIL, or lock absent
      - Drop it and change nothing.
+   * - ACQ(R), ACQ(W) behind readers, REL(R), ACTIVE
+     - Rules 1 to 7 below.
    * - STAT
      - Add to the counters, no answer.
    * - PURGE
@@ -382,46 +486,155 @@ order of acceptance is the queue order.
 
 A REL that does not come from TAIL has crossed a FWD to the releaser, so the
 home drops it and the releaser hands the lock to the successor named in that
-FWD. The home never grants on a release. This departs from "Fast and
-scalable lock methods for video coding on many-core architecture" (Section
-3), whose home, on a release from a core that is not TAIL, acknowledges the
-core in TAIL. With a FWD still in flight to the releaser, that grant skips
-the successor and can hand the lock to two tiles. Here a releasing register
-ends on exactly one of REL_DONE or FWD. Because REL and a later ACQ from the
-same register travel in the same class from the same source to the same
-home, the REL is processed first, so a reused register never meets a stale
-answer.
+FWD. The home never grants on a writer's release. This departs from "Fast
+and scalable lock methods for video coding on many-core architecture"
+(Section 3), whose home, on a release from a core that is not TAIL,
+acknowledges the core in TAIL. With a FWD still in flight to the releaser,
+that grant skips the successor and can hand the lock to two tiles. Here a
+releasing register ends on exactly one of REL_DONE or FWD. Because REL and a
+later ACQ from the same register travel in the same class from the same
+source to the same home, the REL is processed first, so a reused register
+never meets a stale answer.
+
+Requests that involve readers follow these rules. A direct grant from the
+home carries the entry's poisoned flag.
+
+1. ACQ(R) on an absent lock allocates a way as ACQ(W) does, and ACQ(R) on an
+   idle entry takes it. Either way the home grants, with poison 1 from a
+   kept entry, and sets c = 1, known_active and TAIL = R. A kept entry keeps
+   its poisoned flag.
+2. ACQ(R) when the entry is known active with no drain writer: c + 1, GRANT
+   from the home, and a link-only FWD to TAIL if TAIL is a reader, then
+   TAIL = R.
+3. ACQ(R) when TAIL is a writer opens a waiting group: FWD to that writer,
+   leader = that writer, group size 1, TAIL = R. ACQ(R) when TAIL is a
+   reader of the waiting group joins it: FWD to TAIL, group size + 1,
+   TAIL = R. ACQ(R) when TAIL is empty and a leader is recorded is granted
+   by the home, group size + 1, TAIL = R, because a member of that group has
+   released and the group therefore holds the lock.
+4. ACQ(W) when TAIL is a writer gets the FWD of the table above. ACQ(W) when
+   the entry is known active with no drain writer makes the requester the
+   drain writer, with a link-only FWD to TAIL if TAIL is a reader. ACQ(W)
+   with a leader recorded closes the waiting group: FWD to TAIL if TAIL is
+   a reader, COUNT(group size, requester) to the leader, leader cleared. In
+   every case TAIL = W.
+5. REL(R): c - 1, and while known_active is clear the poisoned flag is set
+   from the REL, because every member of a group was granted the flag of
+   the writer ahead of it. If TAIL is the releaser, TAIL is emptied and the
+   home answers REL_DONE. Otherwise it answers nothing. With has_succ 0 a
+   FWD to the releaser is in flight and ends its register, and with has_succ
+   1 the register is already free.
+6. ACTIVE(k, W): c + k, known_active set, drain = W, poisoned flag from the
+   ACTIVE. ACTIVE(open) from the recorded leader: c + group size,
+   known_active set, leader cleared, poisoned flag from the ACTIVE,
+   ACTIVE_ACK. An ACTIVE(open) from any other register changes nothing and
+   gets no answer, because a COUNT is on its way to its sender, which then
+   sends ACTIVE(k, W).
+7. Whenever known_active is set and c reaches zero, known_active clears. A
+   drain writer is then granted with handoff 1, the poisoned flag moves into
+   that GRANT and the drain field is cleared. Otherwise an entry that is now
+   idle is freed, or kept when it is poisoned.
+
+An entry is idle when TAIL is empty, c = 0, known_active is clear and
+neither a drain writer nor a leader is recorded. TAIL empty alone does not
+mean that nobody holds the lock, because readers of the active group may
+still hold it. Only an idle entry is freed or kept poisoned, and only an
+idle way is evicted from a full set. A present entry is idle only when it is
+poisoned. No REL(R) or ACTIVE of an idle entry is still on its way, because
+until the home takes them c is above zero, a leader is recorded, or TAIL
+holds the writer that closed the group.
+
+Only one group is active at a time, and a drain writer is granted only after
+its group's count is known and has reached zero. Every REL(R) that reaches
+the home before its group's ACTIVE therefore belongs to the group after the
+last granted writer, and c can be negative until that ACTIVE arrives. A
+waiting group and a known-active group without a drain writer never exist
+together.
+
+Two cases send two messages for one request: rule 2 with a reader at TAIL
+(GRANT to the requester and a link-only FWD) and rule 4 closing a waiting
+group with a reader at TAIL (FWD and COUNT, both forwards). Both are pushed
+in the cycle of the decision, the GRANT ahead of the link-only FWD and the
+FWD to the TAIL reader ahead of the COUNT. Every other request sends at most
+one message.
+
+Rule 7 is tested only after a REL(R) and after an ACTIVE that the home
+takes, because only these lower c or set known_active. An ACQ never
+triggers it. The home does not read has_succ, since a REL(R) from a reader
+that is not TAIL gets no answer with either value.
+
+The acq_contended strobe marks every ACQ that s2 queues instead of granting
+or NACKing it: an ACQ(W) on a present entry that is not idle, and an ACQ(R)
+that opens or joins a waiting group (the first two cases of rule 3). The
+rule 7 grant is the only grant of the home with handoff 1 and strobes
+drain_grant, so the STAT samples come from exactly the grants that the home
+did not make on accepting the ACQ.
 
 NEXT register
 -------------
 
-============  ==================================  ==================================================
-state         event                               action and next state
-============  ==================================  ==================================================
-FREE          LOCK_ACQ accepted                   send ACQ, WAITING
-WAITING       GRANT                               window HOLDING with the grant's poison, HELD
-WAITING       FWD                                 record successor, WAITING
-WAITING       NACK                                BACKOFF for NACK_BACKOFF cycles
-WAITING       tile reset                          ABANDONED
-BACKOFF       counter reaches zero                resend ACQ, WAITING
-BACKOFF       tile reset                          FREE
-HELD          FWD                                 record successor, HELD
-HELD          LOCK_REL, successor known           GRANT (poison & ~clear) to successor, FREE
-HELD          LOCK_REL, no successor              REL (poison & ~clear), RELEASING
-HELD          tile reset                          release as LOCK_REL, poison | policy
-RELEASING     FWD                                 GRANT with the remembered poison, FREE
-RELEASING     REL_DONE                            FREE
-ABANDONED     FWD                                 record successor, ABANDONED
-ABANDONED     GRANT                               release at once, poison | policy
-ABANDONED     NACK                                FREE
-============  ==================================  ==================================================
+A register takes its mode from LOCK_ACQ data[48]. Rows marked W or R apply
+to that mode only.
+
+==============  ==================================  ==================================================
+state           event                               action and next state
+==============  ==================================  ==================================================
+FREE            LOCK_ACQ accepted                   send ACQ with the mode, WAITING
+WAITING         GRANT                               window HOLDING with the grant's poison and mode,
+                                                    HELD
+WAITING         FWD                                 record successor, WAITING
+WAITING         NACK                                BACKOFF for NACK_BACKOFF cycles
+WAITING         tile reset                          ABANDONED
+BACKOFF         counter reaches zero                resend ACQ, WAITING
+BACKOFF         tile reset                          FREE
+HELD            FWD                                 record successor, HELD
+HELD (W)        LOCK_REL, successor known           GRANT (poison & ~clear) to successor, FREE or
+                                                    ACTIVATING
+HELD (W)        LOCK_REL, no successor              REL (poison & ~clear), RELEASING
+HELD (R)        LOCK_REL                            REL with has_succ and the grant's poison, FREE
+                                                    with a successor, RELEASING without
+HELD            tile reset                          release as LOCK_REL, poison | policy for W
+RELEASING       FWD                                 pass the lock on with the remembered poison,
+                                                    FREE or ACTIVATING
+RELEASING       REL_DONE                            FREE
+ABANDONED       FWD                                 record successor, ABANDONED
+ABANDONED       GRANT                               release at once, poison | policy for W
+ABANDONED       NACK                                FREE
+WAITING (W)     COUNT                               park group size and drain writer, WAITING
+HELD (W)        COUNT                               park group size and drain writer, HELD
+ABANDONED (W)   COUNT                               park group size and drain writer, ABANDONED
+ACTIVATING      ACTIVE_ACK                          FREE
+ACTIVATING      COUNT                               ACTIVE(k, W) with the remembered poison, FREE
+==============  ==================================  ==================================================
+
+A reader passes its grant only to a reader successor named by a FWD that is
+not link-only, with the poison of its own grant. It passes it as soon as it
+has both: on its GRANT, or on that FWD while HELD or RELEASING. A
+RELEASING reader is freed by any FWD. A FWD naming a writer, and a
+link-only FWD, only record that a successor exists, so that the reader's REL
+carries has_succ 1. A reader never grants a writer.
+
+A writer that gives the lock to a reader successor sends the GRANT and, in
+the next cycle, an ACTIVE with the same poison flag. This applies from HELD
+on LOCK_REL, from RELEASING on the FWD and from ABANDONED on its GRANT. With
+a parked COUNT it sends ACTIVE(k, W) and is freed. Otherwise it sends
+ACTIVE(open) and enters ACTIVATING, which ends on exactly one of ACTIVE_ACK
+or COUNT. A COUNT always finds its writer with the reader successor
+recorded, because the FWD naming that reader left the home earlier on the
+same forward channel, so a COUNT never reaches a RELEASING register.
+
+An abandoned register passes grants and releases under the same rules, and
+only a writer adds the policy's poison. A tile reset leaves RELEASING and
+ACTIVATING registers as they are, and neither counts for DUP_LOCK, because
+both have already passed the lock on. A tile may acquire a lock again while
+its register for that lock is RELEASING or ACTIVATING, and its new ACQ
+reaches the home after that register's REL or ACTIVE.
 
 Every other pair of state and message is an error and trips an assertion. A
-tile may acquire a lock again while its register for that lock is RELEASING,
-and its new ACQ reaches the home after the REL. After a grant passed on by a
-predecessor, the register sends one STAT with its wait (cycles from ACQ sent
-to GRANT received) to the lock's home, off the handoff path, and a FREE
-register whose STAT has not left yet is not reused.
+link-only FWD never reaches a writer, and a COUNT never reaches a reader.
+After a grant with handoff 1, the register sends one STAT with its wait
+(cycles from ACQ sent to GRANT received) to the lock's home, off the handoff
+path, and a FREE register whose STAT has not left yet is not reused.
 
 The protocol was written as a Murphi model of the messages (3 tiles, 2
 locks, a one-way set that forces NACKs, tile reset) before its RTL. The model
@@ -442,22 +655,94 @@ stage  work
 s0     accept the request from the slice queue, hash the set, read the table
 s1     table data returns
 s2     pick the set (stored, or bypassed from the two writes still in
-       flight), match the ways, decide, write the set back, push the answer
+       flight), match the ways, decide, write the set back, push the answers
 =====  =====================================================================
 
 The table returns the old row when a row is written at the read edge, so the
 results of the two requests ahead on the same set are bypassed from
-registers. Every accepted request reserves a slot in the forward and
-response queues until it leaves s2, and the room flag is registered one cycle
-early so that the NI ready does not reach the table read address. An
-answer pushed in s2 is presented to the NI from the next cycle. A PURGE
-passes through the same queues as a marker that is never sent, so it leaves
-only after every earlier answer of the home.
+registers. The bypass registers hold the whole written set, reader fields
+included, so a request on the same set sees c, known_active, the drain
+writer, the leader and the group size as the request ahead left them.
+Every accepted request reserves slots in the forward and response queues
+until it leaves s2 (table below). The room flags, one per queue and
+reservation size, are registered one cycle early so that the NI ready does
+not reach the table read address. An answer pushed in s2 is presented to
+the NI from the next cycle. A PURGE passes through the same queues as a
+marker that is never sent, so it leaves only after every earlier answer of
+the home.
+
+Requests of both modes take the same three stages, so the home still
+accepts one request per cycle and answers 4 cycles after the ejection, as in
+release 1.0. The count update adds -1, +1, k or the group size to c in s2.
+Rule 7 compares c with the negated increment rather than testing the sum, so
+the zero test does not wait for the adder.
+
+Both messages of a two-message case are pushed in s2 in the same cycle, so
+the forward queue takes two entries per cycle. A request reserves the most
+messages that its kind can push into each queue, which keeps s2 from ever
+stalling and the bypass distances fixed:
+
+============  =============  ==============
+request       forward slots  response slots
+============  =============  ==============
+ACQ(W)        2              1
+ACQ(R)        1              1
+REL(W)        0              1
+REL(R)        0              2
+ACTIVE        0              2
+STAT, PURGE   1              1
+============  =============  ==============
+
+REL(R) and ACTIVE reserve two responses because s2 decides their own answer
+(REL_DONE, ACTIVE_ACK) and the rule 7 grant separately, although the entry
+never lets both occur for one request. The pipeline model, whose requests
+need not follow the protocol, pushes REL_DONE or ACTIVE_ACK ahead of the
+grant when both occur. The forward queue is 10 entries deep and the response
+queue stays at 6, so a stream of exclusive requests still finds room in
+every cycle while the NI takes one flit per cycle from each queue. The
+pipeline model reaches the same rate with both queues at 6 entries. A stream
+of REL(R) or ACTIVE can be held for a cycle at times.
+
+Exclusive-only traffic therefore keeps its release 1.0 timing while the
+outputs are not held. Under backpressure the input stalls at a different
+point than in release 1.0, because an ACQ(W) reserves two forward slots.
 
 After rst_ni a sweep clears the table, writing one row in every bank per
 cycle, which takes the smaller of the set count and 128 cycles (128 in the
 shipped builds, 16 at the reduced preset). The slice holds queue-lock requests
 in its input queue until the sweep ends, which INIT_STATUS bit 0 reports.
+
+Model decisions
+---------------
+
+Both Murphi models take the reader-writer rules ahead of their RTL. The
+points below were left open until a model had to settle them, and the rules
+above follow the models.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - question
+     - decision
+   * - how a waiting group is recognised at the home
+     - By a group size above 0, which also marks the leader valid. Both are cleared when the group closes (COUNT sent) or when its ACTIVE(open) is taken.
+   * - which messages each register state takes
+     - WAITING takes GRANT, FWD, NACK and, for a writer, COUNT. HELD takes FWD and, for a writer, COUNT. RELEASING takes REL_DONE and FWD. ABANDONED takes GRANT, FWD, NACK and, for a writer, COUNT. ACTIVATING takes ACTIVE_ACK and COUNT. FREE and BACKOFF take nothing.
+   * - what the FWD to a TAIL reader carries when a writer closes its group
+     - It names the writer with link-only 0. A reader treats it as it treats a link-only FWD.
+   * - which way an ACQ evicts from a full set
+     - The lowest idle way. An entry that is not idle is never evicted, and the ACQ is NACKed.
+   * - what sets and clears the entry's poisoned flag
+     - ACTIVE sets it (an ignored ACTIVE(open) does not), and so do a REL(R) while the group is not known active and a REL(W) that keeps the entry. A home grant of a writer clears it.
+   * - what a REL(W) from TAIL may find
+     - An entry with no group (c = 0, known_active clear, no drain writer, no leader), which the message model asserts.
+   * - how many output slots a request reserves at the home
+     - The most messages its kind can push into each queue (the table under lock home pipeline), so s2 never stalls.
+   * - what c holds
+     - c is negative only while the tail group is not known active. Once it is, c equals the readers of the group that have not released plus their RELs in flight, which the message model checks as an invariant with c from -6 to 6.
+   * - how the pipeline model decides on requests that the protocol never sends
+     - It takes the first matching case. For ACQ(W): TAIL a writer (FWD to TAIL), a waiting group (rule 4 close), known active with no drain writer (rule 4 drain), TAIL a reader (FWD to it), otherwise a GRANT with the entry's poisoned flag, which is then cleared. For ACQ(R): TAIL a writer (rule 3 open), a waiting group (rule 3 join or home grant), known active (rule 2), TAIL a reader (FWD to it), otherwise rule 1. A REL(W) from TAIL on an entry that is not idle empties TAIL, takes the poisoned flag from the REL and keeps the entry. A REL or ACTIVE of a lock with no entry is dropped, and ACTIVE(k, W) replaces a recorded drain writer. For the requests that the protocol sends, these cases reduce to rules 1 to 7 and the idle rule.
 
 Home units
 ==========
@@ -470,7 +755,8 @@ answer holds it until the merge takes it.
 ==============  ==================================  =============================
 unit            requests taken                      answers
 ==============  ==================================  =============================
-cmg_qlock_home  ACQ, REL, STAT, PURGE               GRANT, REL_DONE, NACK, FWD
+cmg_qlock_home  ACQ, REL, STAT, ACTIVE, PURGE       GRANT, REL_DONE, NACK,
+                                                    ACTIVE_ACK, FWD, COUNT
 cmg_range_home  RANGE_ITEM, RANGE_BEGIN,            RANGE_RSP
                 RANGE_END, PURGE
 cmg_amo_unit    AMO, WAIT, WAKE_RETURN, PURGE       AMO_RSP, WAIT_RSP (MISMATCH,
@@ -523,8 +809,10 @@ one-cycle strobes, and a wait sample is valid for one cycle in its lane
 =============  ==============  ============================================
 field          unit            strobe
 =============  ==============  ============================================
-acq            queue-lock      an ACQ accepted (granted or forwarded)
-acq_contended  queue-lock      an ACQ forwarded to a tail
+acq            queue-lock      an ACQ accepted in either mode (granted or queued)
+acq_contended  queue-lock      an ACQ not granted at once
+acq_shared     queue-lock      an ACQ(R) accepted
+drain_grant    queue-lock      a drain writer granted by rule 7
 range_blocked  range home      a range group decided as waiting on arrival
 amo            AMO unit        an AMO executed (answered OK or ECC)
 wait_op        AMO unit        a WAIT executed (compared)
@@ -1199,8 +1487,12 @@ Recovery
 reset becomes active, the front end and windows are cleared, the window
 generation advances, and the port is disabled. The recovery unit then
 releases every HELD NEXT register, marks every WAITING register ABANDONED
-and frees every register in BACKOFF, all in one cycle. It waits until the
-releases have been sent, sends PURGE to slices 0, 1 and so on in turn, and
+and frees every register in BACKOFF, all in one cycle. A HELD writer
+releases with poison under the poison policy, and a HELD reader with the
+poison of its grant only. RELEASING and ACTIVATING registers are left to
+finish. The unit waits until the releases have been sent, including the
+ACTIVE that follows a writer's grant to a reader, sends PURGE to slices 0,
+1 and so on in turn, and
 enables the port again when every PURGE_DONE has arrived and the tile reset
 has ended. NEXT registers, the NI and the router are reset only by rst_ni.
 
@@ -1215,19 +1507,18 @@ row of every bank at once for the clearing sweeps.
 ==================  ============  ===================================  ======
 array               size          mapping                              macros
 ==================  ============  ===================================  ======
-lock table          256 x 196     2 row banks x 4 macros wide          8
+lock table          256 x 364     2 row banks x 6 macros wide          12
 sync memory data    2,048 x 64    16 row banks                         16
 sync memory check   2,048 x 8     256 rows of 8 check bytes, masked    2
 waiter stamps       256 x 32      2 row banks                          2
 ==================  ============  ===================================  ======
 
-A lock-table way is 49 bits (valid, 37-bit word, TAIL valid, 6-bit tile,
-3-bit index, poisoned), so a set of 4 ways is 196 bits. Everything else is
-in flops.
+A lock-table way is 91 bits (the fields under lock entry), so a set of 4
+ways is 364 bits, 6 macros wide. Everything else is in flops.
 
 The array sizes follow ``cmg_cfg_t``, and the wrapper chooses macros or
 flops for each array by its size. At the reduced preset only the sync memory
-data (256 x 64, 2 row banks) is in macros, and the lock table (16 x 98), the
+data (256 x 64, 2 row banks) is in macros, and the lock table (16 x 182), the
 check rows (32 rows of 8 check bytes) and the waiter stamps (32 x 32) are in
 flops.
 

@@ -853,10 +853,468 @@ own (``--output-groups 0`` in their ``builds.lst`` lines). The first mutant
 of each testbench runs before the others. The run ends with the CPU time of each step, the wall time, the
 core count and the total CPU time.
 
+Reader-writer queue locks
+=========================
+
+The model changes, tests, proofs, cover points and planted faults of this
+section are planned for the RTL of shared and exclusive queue locks, which is
+not written yet. None of them exists yet and none has run. They are written
+from the interface specification (the subsections "Shared and exclusive
+modes" and "Queue order" of "Queue locks", the new rows of "Where requests meet", the
+tile-reset table, the counters ACQ_SHARED and DRAIN_GRANT and the bounds
+table at the end of "Targets") and from findings W1 to W4 of the design
+review. Every release 1.0 queue-lock test keeps running unchanged, because
+exclusive-only use must behave as before.
+
+Reference model
+---------------
+
+The model takes the mode of an acquire from LOCK_ACQ data[48] and keeps, per
+lock:
+
+* the acquires launched and not yet granted, each with its mode, window and
+  W beat cycle, and the earliest cycle at which its ACQ can reach the home
+  (the W beat plus 2h + 4 cycles, as the interface specification's section
+  "Queue order" gives it, which load can only lengthen),
+* the queue of accepted acquires as groups, where a group is one writer or a
+  run of readers with no writer between them. The holding group is its head,
+* the holders with their mode and the poison bit of their grant,
+* the poison mark (clear, set or unknown). A writer's release, a tile reset
+  of a writer under the poison policy and a possible eviction change it, and
+  a reader's release never does.
+
+The order in which the home accepts ACQs cannot be seen at the ports. ACQs of
+different tiles cross the mesh with no order between them, a NACK and its
+retry are not visible, and an abandoned register of a reset tile can stay
+queued after the tile acquires again. The model therefore accepts any
+acceptance order that is consistent with the ACQs' times, as it does for
+exclusive locks, and places an acquire in the queue only when its place is
+certain. One acquire is accepted ahead of another for certain when it was
+granted before the other's earliest arrival at the home. A directed test can
+also mark a lock's order as certain when it launches the ACQs from tiles at
+equal hop counts from the home, at least one cycle apart at zero load, so that
+they arrive in launch order. On such a lock the queue is complete, and the
+second and third checks below apply to every grant. Elsewhere they apply to
+the acquires whose place is certain.
+
+================================  ==============================================
+check                             fails when
+================================  ==============================================
+a writer holds alone              a writer is granted while any window holds the
+                                  lock, or a reader is granted while a writer
+                                  holds it
+one group of readers at a time    a reader is granted while readers hold the
+                                  lock and a writer is queued after them and
+                                  ahead of it
+group order                       a writer is granted while an acquire queued
+                                  ahead of it has not released, or a reader
+                                  while a writer queued ahead of it has not
+exactly one grant per acquire     a window is granted twice, or an acquire is
+                                  still pending at the end of the test
+poison                            a grant's poison bit differs from a known
+                                  mark, including every reader of one group and
+                                  the writer behind it
+shared bit                        STATUS bit 6 is not 1 in HOLDING after a
+                                  shared grant, or not 0 in any other case,
+                                  including DONE after LOCK_REL
+clear poison on a shared window   LOCK_REL data[0] of a reader changes the mark
+wake                              a gated window of either mode is not woken at
+                                  its grant
+================================  ==============================================
+
+A lock counts as holding a way while a window holds or waits for it in either
+mode, and after that until its last REL, and a group's ACTIVE, can have
+reached the home by the rule of the interface specification's section
+"Queue order" (never earlier than 2h + 4 cycles after the last LOCK_REL W
+beat). A NACK is accepted only while the set of one
+of the tile's acquires could be full of such locks. An ErrPoisonEvicted record
+is accepted only for a lock that could have been idle, with no holder and no
+waiter in either mode and its last REL and ACTIVE at the home by that rule,
+while its set could
+have been full with another lock waiting for a way. With the fault of W1 a
+writer would be granted beside a holding reader, which fails the first check.
+
+The counters of each slice are checked as follows. Exact values hold in
+directed tests, where the order is certain, and bounds elsewhere.
+
+=============  ================================================================
+counter        model
+=============  ================================================================
+ACQ            every acquire accepted in either mode, once however often it was
+               NACKed
+ACQ_SHARED     every shared acquire accepted, never above ACQ
+ACQ_CONTENDED  at least the acquires that certainly found a conflicting holder
+               or a waiter, at most the acquires that were not certainly granted
+               at once
+DRAIN_GRANT    at least the writers whose ACQ certainly reached the home before
+               the last release of the reader group ahead, at most the writer
+               grants that follow a reader hold
+WAIT_SUM,      a wait range for every grant passed on by a tile and every drain
+WAIT_MAX       grant, and a range starting at zero for a grant that may have
+               come from the home
+=============  ================================================================
+
+Directed tests
+--------------
+
+The following tests cover findings W1 to W4 of the design review. Tiles are
+named T0, T1 and so on, and L is a lock on slice 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 27 65
+
+   * - finding
+     - test
+     - what it drives and checks
+   * - W1
+     - top_rw_evict_reader_holds
+     - Under the poison policy T0 holds L exclusive, T1 queues shared, T0 is
+       reset and T1 is granted poisoned. T2 joins shared and releases, so TAIL
+       is empty while T1 holds. Three more locks of L's set are held, T3
+       acquires a fifth lock of the set and T4 acquires L exclusive. The fifth
+       lock must be NACKed and retried with no ErrPoisonEvicted record while
+       T1 holds, and T4 is granted only after T1 releases, with poison 1. Once
+       T4 releases without clear, the fifth lock evicts L and the record names
+       L.
+   * - W2
+     - top_rw_active_crossing (large)
+     - The leader T63 holds L exclusive 12 hops from slice 0, with a reader
+       T10 (1 hop) queued behind it. T1 (1 hop) launches LOCK_ACQ exclusive
+       at offsets stepped by one cycle from 30 cycles before the leader's
+       LOCK_REL to 30 cycles after. T10 releases as soon as it is granted.
+       Every offset whose ACQ reaches the home before the ACTIVE(open) by the
+       microarchitecture's budget is held to 6hL + 2h2 + 22 = 96 cycles from
+       the leader's LOCK_REL W beat to T1's wake. Every later offset is held
+       to the later end of 2(h1 + h2) + 12 from T10's LOCK_REL W beat and
+       4h + 12 from T1's own W beat. Each offset is printed.
+   * - W3
+     - top_rw_poison_late_active
+     - Under the poison policy T3 (3 hops) holds L exclusive and T5, at the
+       home node, queues shared. AMOs from T1 and T2, which lie on T3's XY
+       path to slice 0, fill the request class ahead of T3's ACTIVE, and T3 is
+       reset. T5 is granted poisoned and releases, and T6 (1 hop) acquires L
+       shared before the ACTIVE arrives. T6 must be granted with poison 1. In
+       a second pass T3 holds L poisoned and releases it with clear poison,
+       and T6 must be granted with poison 0. The flood and T6's launch are
+       stepped until cov_home_rw_grant_open_group is hit.
+   * - W4
+     - top_rw_drain_through_home
+     - A group of three readers holds L with the writer T7 queued behind it.
+       T7 is granted only after the last reader's LOCK_REL, DRAIN_GRANT rises
+       by exactly one and ACQ does not move during that handoff. The
+       writer-to-writer, writer-to-reader and reader-to-reader handoffs of the
+       same run leave ACQ, ACQ_CONTENDED and DRAIN_GRANT unchanged.
+
+The latency tests below measure each row of the specification's bounds table
+at zero load, with every other tile idle, on the small and the large build
+(``top_rw_..._large``). Each test prints the tiles, the hop counts, the cycle
+count and the limit of every measurement, and fails on any measurement over
+its limit. Their figures go in the README once measured, with make test
+named as the target that measured them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - tiles, hops and limit
+   * - top_rw_acquire_latency, top_rw_acquire_latency_large
+     - Every tile to a lock on every slice in each mode, h from 0 to 4
+       (small) and 0 to 12 (large). Then a reader on every other tile joins,
+       one at a time, a group that T0 holds, once for a group granted by the
+       home and once for a group granted by a writer, 200 cycles after the
+       grant so that the ACTIVE has been taken. Limit 4h + 12.
+   * - top_rw_handoff_latency, top_rw_handoff_latency_large
+     - Writer to writer and writer to first reader on the holder and waiter
+       pairs of top_handoff_latency, with (0, 63) and (63, 0) at 14 hops
+       added on the large build, limit 2h + 10. Reader to reader on (1, 2),
+       (5, 10), (0, 15) and (3, 12) (h' = 1, 2, 6, 6), and on the large build
+       also (27, 28), (0, 63) and (7, 56) (h' = 1, 14, 14). Both readers
+       queue behind a writer on a third tile, the first reader's ACQ ahead of
+       the second's with none between, and are gated, and the writer
+       releases 100 cycles after the second reader's launch, so that the FWD
+       naming it has arrived. Limit 2h' + 10 from the first reader's wake.
+   * - top_rw_drain_latency, top_rw_drain_latency_large
+     - Last reader to drain writer, with the group's ACTIVE taken 200 cycles
+       before the release and the writer's ACQ ahead of the last reader's
+       REL, for groups of one and three readers. Reader and
+       writer (h1, h2, limit) are 15 and 0 (4, 2, 24), 5 and 15 (0, 4, 20)
+       and 0 and 5 (2, 0, 16) on the small build, and 63 and 56 (12, 7, 50),
+       9 and 63 (0, 12, 36) and 0 and 7 (2, 7, 30) on the large build.
+   * - top_rw_crossing_latency, top_rw_crossing_latency_large
+     - Leader, reader and writer (hL, h2, limit) are 15, 6 and 1 (4, 1, 48)
+       and 15, 6 and 12 (4, 3, 52) on the small build, and 63, 10 and 1
+       (12, 1, 96) and 63, 10 and 56 (12, 7, 108) on the large build. The
+       writer's ACQ is launched so that it is ejected at the home one cycle
+       before the ACTIVE(open) by the microarchitecture's budget, and the
+       reader releases as soon as it is granted, which meets the release
+       times that the specification's bound row requires.
+
+The remaining directed tests run on the small build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it drives and checks
+   * - top_rw_group_order
+     - With T5 holding L exclusive, tiles at equal distance from the home
+       launch R, R, W, R, R, W, R one cycle apart, with the order marked
+       certain. The grants must form the groups {R, R}, W, {R, R}, W, {R}.
+       A reader whose ACQ arrives while its group holds and no writer is
+       queued is granted without any release, and one that arrives after a
+       writer has queued waits for that writer. ACQ, ACQ_SHARED,
+       ACQ_CONTENDED and DRAIN_GRANT are exact.
+   * - top_rw_all_readers
+     - T0 holds L exclusive with poison 1 and the other 15 tiles queue
+       shared behind it. T0 acquires L shared as soon as its LOCK_REL
+       completes, and all 16 windows must read HOLDING with poison 1 and
+       shared 1 before any of them releases. After the last release T0
+       acquires L exclusive and is granted with poison 1 from the kept entry.
+       ACQ_SHARED rises by 16 and DRAIN_GRANT does not move.
+   * - top_rw_tile_reset_writer, top_rw_tile_reset_reader
+     - Tile reset of a writer in WAITING, BACKOFF, HELD, RELEASING,
+       ABANDONED and ACTIVATING, and of a reader in every state but
+       ACTIVATING, under both policies. States that last only a few cycles
+       are reached by stepping the reset cycle across them, and the cover
+       point of each state confirms it. The rest of the queue is granted
+       exactly once with the poison of the tile-reset table, and the reset
+       tile then completes eight LOCK_ACQ launches on free locks with OK.
+   * - top_rw_nack_both_modes
+     - Four locks of one set are held, two by reader groups whose TAIL has
+       released. ACQs of a fifth lock in each mode are NACKed and retried
+       until a way frees, and a reader joining one of the four locks is never
+       NACKed.
+   * - top_rw_lease_readers
+     - With LEASE_LIMIT at 400, four readers hold L and a writer waits. One
+       reader releases after 100 cycles and logs nothing. The lease of each
+       of the other three expires 400 to 449 cycles after its own first
+       HOLDING read, with one LeaseExpired record naming its tile and
+       IRQ_STATUS.lease set, and the writer keeps waiting until they release.
+   * - top_rw_first_cycle
+     - A shared and an exclusive LOCK_ACQ, on two tiles and two locks,
+       presented in the first cycle after rst_ni from random state, must wait
+       for the sweep and be granted without a NACK. A reader reset while
+       holding presents LOCK_ACQ shared on the same lock in the first cycle
+       after its tile reset ends, and it completes once the port opens.
+   * - top_rw_launch_checks
+     - DUP_LOCK for a second acquire in either mode, a new acquire accepted
+       while the tile's register is RELEASING or ACTIVATING, MISUSE for an
+       unaligned address in both modes, and LOCK_REL data[0] ignored on a
+       shared window.
+
+Each counterexample trace that a planted fault of the message model leaves
+under ``dv/tests/cases/murphi/`` (``rw_<switch>_trace.txt``, written by
+``make -C dv/murphi msg-fault-<SWITCH>``) gets one top-level test, named
+``top_murphi_`` followed by the file's name without ``_trace.txt``. The test
+replays the trace's message order at the ports with three tiles and two locks,
+as the release 1.0 cases do, and checks the property that the trace broke
+together with one grant per acquire. make test fails when such a trace has no
+test of that name in ``dv/top/tests.lst``. No such trace has been written yet.
+The four switches of the message model give top_murphi_rw_evict_busy_entry
+(the sequence of W1), top_murphi_rw_reader_rel_no_poison (W3),
+top_murphi_rw_reader_grants_writer and top_murphi_rw_early_drain_grant. The
+folder holds only ``reference_rule_trace.txt``, from the reference design's
+release rule, which top_murphi_release_before_fwd replays.
+
+Random and fairness tests
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it drives and checks
+   * - top_rw_random_small, top_rw_random_small_2, top_rw_random_large
+     - Random acquires in both modes from every tile on a few locks, with AXI
+       VALID and READY gaps, random clock-controller latencies, gated cores
+       and tile resets of random tiles under both policies, each on its own
+       fixed seed.
+   * - top_rw_random_reduced
+     - The same on top_reduced (16 sets of 2 ways), until at least 1,000 ACQs
+       have been NACKed and retried, at least 400 of them shared.
+   * - top_rw_fairness_small, top_rw_fairness_large
+     - All tiles on one lock with a 20-cycle hold and first launches spread
+       out as in top_fairness_small. Half of the tiles, chosen by a seeded
+       shuffle, acquire shared. Every request must be granted after at most
+       tiles - 1 groups (15 and 63), and the worst wait is printed in cycles
+       and in groups.
+
+A waiter's groups are counted at the ports as the groups, other than its
+own, that hold at some edge from its W beat to its grant. A writer's hold is
+one group, and readers granted one after another with no writer granted
+between them are one group.
+
+Unit benches
+------------
+
+Three kinds of case reach the home only by rare timing at the top level, so
+the unit benches drive them directly: the two cases in which one request
+pushes two messages, the same-set bypass of the new entry fields, which needs
+requests on one set one and two cycles apart, and eviction from a full set in
+which a poisoned way is not idle. The queue-lock bench's model of the home
+takes rules 1 to 7 and the idle rule of the microarchitecture manual, and the
+agent bench's scripted network sends COUNT, ACTIVE_ACK and the new FWD
+fields. A new build, qlock_large, runs the queue-lock bench at
+``CmgCfgLarge``, so that a group can reach 512 readers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it drives and checks
+   * - qlock_rw_rules
+     - Every home rule directed, on an absent, an idle and a present entry
+       where the rule allows it, with each answer's kind, destination, tag,
+       poison and handoff bit checked, and the 4-cycle answer of every rule.
+   * - qlock_rw_two_outputs
+     - Rule 2 with a reader at TAIL (GRANT and link-only FWD) and rule 4
+       closing a group with a reader at TAIL (FWD and COUNT), back to back with
+       exclusive requests, with the forward ready held low until the queue
+       has only the reserved slots left. Both messages must leave in order and
+       no request may be lost. Exclusive requests must still be accepted one
+       per cycle while the NI takes one flit per cycle from each queue.
+   * - qlock_rw_same_set
+     - Two and three requests on one set, one and two cycles apart, so that
+       the mode, c, known_active, drain writer, group size and leader each
+       reach the decide stage through both bypass writes.
+   * - qlock_rw_evict_idle
+     - A full set in which one poisoned way is kept from being idle by each
+       cause alone (c not zero with TAIL empty, known_active, a drain writer,
+       a leader). An ACQ of another lock of the set must be NACKed. With two
+       idle poisoned ways the lowest is evicted, with its ErrPoisonEvicted
+       record.
+   * - qlock_large_rw_count_limits
+     - On qlock_large, a group of 512 readers (8 NEXT indices of every tile),
+       an ACTIVE with k = 512, c below zero before an ACTIVE arrives, and every
+       reader released back to zero.
+   * - qlock_rw_random, qlock_large_rw_random, qlock_reduced_rw_random
+     - Random requests in both modes from tiles that the bench keeps legal,
+       on a few sets, with backpressure on both queues.
+   * - agent_core_rw_reader, agent_tile_rw_reader
+     - A reader passes its GRANT on its own GRANT, on a FWD while HELD and on
+       a FWD while RELEASING, and never on a link-only FWD or a FWD naming a
+       writer. Its REL carries has_succ and the poison of its grant.
+   * - agent_core_rw_activating, agent_large_rw_activating
+     - A writer that grants a reader sends ACTIVE in the next cycle with the
+       same poison. ACTIVATING ends on ACTIVE_ACK or on COUNT, and a COUNT
+       parked in WAITING, HELD or ABANDONED is sent on as ACTIVE(k, W).
+   * - agent_core_rw_reset, agent_tile_rw_reset
+     - Tile reset in every register state in both modes, with the ACTIVE
+       that follows a writer's grant to a reader sent before the first PURGE,
+       and ACTIVATING and RELEASING left to finish.
+   * - agent_core_rw_random
+     - Random scripted traffic in both modes against the agent model.
+
+Formal proof
+------------
+
+The qlock_home proof of make formal is extended to both modes. Its harness
+takes the mode as a free field, adds ACTIVE (open, or with k from 1 to 3 and a
+drain writer among tiles 0 to 3), and drives requests as legal tiles would
+send them, from a shadow of the queue that it keeps itself. It keeps a shadow
+count of the readers that the home has granted or taken from ACTIVE and not
+seen released. The properties below are added to the existing ones, as
+immediate assertions in ``qlock_formal.sv`` and as concurrent SVA in
+``cmg_qlock_home_props``. ``entry_before`` is the lock's entry as the decide
+stage sees it, ``entry_after`` the entry it writes and ``way_*`` the fields
+of each way of the set. The depth is first set
+to qlock_home's 6 and is raised only if the induction does not close.
+
+.. code-block:: systemverilog
+
+   // a writer alone
+   assert (!(home_grant && !grant_shared) ||
+           (entry_after.count == '0 && !entry_after.known_active));
+
+   // readers of one group only
+   assert (!(home_grant && grant_shared) ||
+           (!entry_before.drain_valid &&
+            !(entry_before.tail_valid && !entry_before.tail_shared)));
+   assert (!(home_grant && grant_shared) || grant_poison == entry_before.poisoned);
+   assert (!(way_valid && way_known_active && !way_drain_valid && way_group_size != '0));
+
+   // count and eviction
+   assert (!entry_after.known_active || entry_after.count == shadow_count);
+   assert (!evict || (!victim.tail_valid && victim.count == '0 && !victim.known_active &&
+                      !victim.drain_valid && victim.group_size == '0));
+
+   assert property (@(posedge clk_i) disable iff (!rst_ni)
+     home_grant && !grant_shared |-> entry_after.count == '0 && !entry_after.known_active);
+   assert property (@(posedge clk_i) disable iff (!rst_ni)
+     home_grant && grant_shared |-> !entry_before.drain_valid &&
+       !(entry_before.tail_valid && !entry_before.tail_shared));
+
+The existing property that a REL never produces a GRANT or a FWD becomes two:
+a writer's REL produces neither, and a reader's REL or an ACTIVE produces at
+most a GRANT to the recorded drain writer. A cover run, qlock_home_cover,
+reaches rule 2 with a reader at TAIL, rule 4 closing a group with a reader at
+TAIL, a drain grant and c below zero.
+
+New cover points
+----------------
+
+Each point below must be hit by make test. They are added to the existing
+bind modules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 24 26
+
+   * - cover point
+     - bind module
+     - names
+   * - every home rule by mode, rule 2 and rule 4 with two outputs in one
+       cycle, an ACTIVE(open) ignored, c below zero, a home grant into a group
+       not yet known active (``cov_home_rw_grant_open_group``), a drain
+       grant, a poisoned entry kept after its last reader, a REL(R) that sets
+       the poison flag
+     - cmg_cover_qlock_home
+     - ``cov_home_rw_*``, ``cg_home_rw_rule``
+   * - a non-idle poisoned way kept from eviction for each cause, each new
+       field through each bypass write, the input held by a two-slot
+       reservation
+     - cmg_cover_qlock_home
+     - ``cov_home_rw_keep_*``, ``cov_home_rw_bypass_*``
+   * - every new NEXT transition, COUNT parked in WAITING, HELD and ABANDONED,
+       ACTIVATING ended by ACTIVE_ACK and by COUNT, a reader passing its grant
+       in each of its three ways, tile reset in each state by mode and policy
+     - cmg_cover_next
+     - ``cov_next_rw_*``, ``cg_next_rw_reset``
+   * - STATUS read with the shared bit set, LOCK_REL with data[0] on a shared
+       window
+     - cmg_cover_window
+     - ``cov_window_rw_*``
+   * - ACQ_SHARED and DRAIN_GRANT saturated
+     - cmg_cover_csr
+     - ``cov_csr_*_saturated``
+
+Planted faults
+--------------
+
+New rows are added to ``dv/mutants/mutants.tsv`` once the RTL of the feature
+is in the tree, by new lines of ``dv/mutants/draws.sh``, and no existing row
+is changed. Each draw takes its candidate lines only from the RTL lines that
+the feature changed, and half of the new rows are in control logic.
+
+==========  =======  ====  =====================================================
+unit        control  data  test
+==========  =======  ====  =====================================================
+qlock_home  2        2     qlock_rw_random
+tile_agent  2        2     agent_core_rw_random
+recovery    1        0     agent_core_rw_reset
+csr         0        1     csr_small_counters
+==========  =======  ====  =====================================================
+
 Status
 ======
 
-Every area above has its bench, and the top-level bench runs every
-operation on both builds. The README gives the measured figures, the
+Every release 1.0 area above has its bench, and the top-level bench runs
+every operation on both builds. The README gives the measured figures, the
 coverage of the whole suite, the mutant results, and the known issues with
-their reasons.
+their reasons. The reader-writer tests, proofs and cover points are planned
+only, and none of them has run.

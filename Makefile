@@ -119,8 +119,9 @@ $(addprefix elab-,$(TOPS)): elab-%:
 	  grep -s -A12 Warning $(BUILD)/elab/$*.check | head -80; echo "elab $*: FAILED"; exit 1; fi
 
 # outside CI: both Murphi models, the reference rule's counterexample and the planted faults
+# of both models
 model:
-	$(MAKE) -C dv/murphi all reference faults
+	$(MAKE) -C dv/murphi all reference faults msg-faults
 
 # SymbiYosys proofs of dv/formal/proofs.lst, FORMAL_JOBS at a time, failing on any result but a pass
 FORMAL_JOBS ?= 1

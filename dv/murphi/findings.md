@@ -1,72 +1,117 @@
 # Queue-lock models
 
-Two rumur (Murphi) models check the queue-lock protocol ahead of its RTL. The message model runs the whole protocol between three tiles and one home with network ordering only as strong as the network promises. The home pipeline model runs the lock table cycle by cycle and compares it with a serial execution of the same requests.
+Two rumur (Murphi) models check the queue-lock protocol ahead of its RTL. The message model runs the whole protocol, with reader-writer queue locks, between tiles and one home with network ordering only as strong as the network promises. The home pipeline model runs the lock table cycle by cycle and compares it with a serial execution of the same requests.
 
 | target | what it runs | passes when |
 |---|---|---|
-| `make -C dv/murphi` (all) | both models with the project's rules | each run ends with "No error found" inside 300 s and every cover point is hit |
+| `make -C dv/murphi` (all) | the message model in three configurations and the pipeline model, with the project's rules | each run ends with "No error found" inside 300 s and every cover point is hit |
 | `make -C dv/murphi reference` | message model with the reference design's release rule | rumur reports a protocol violation, whose trace is written to `dv/tests/cases/murphi/reference_rule_trace.txt` |
 | `make -C dv/murphi faults` | pipeline model with one fault switch set at a time | each run fails on the serial comparison |
+| `make -C dv/murphi msg-faults` | message model with one reader-writer fault switch set at a time | each run fails on the check named for its switch, and its trace is written to `dv/tests/cases/murphi/` |
 | `make -C dv/murphi clean` | removes `build/murphi` | |
 
-The generated C is compiled with `cc -O2 -mcx16` and the checker runs on 2 threads with deadlock detection in the stuck mode. A missing tool, a compile error, a time-out or a run that finds no error where one is expected fails the target.
+The generated C is compiled with `cc -O2 -mcx16` and the checker runs on 2 threads with deadlock detection in the stuck mode. Each checker runs under a 3 GB address space limit, because rumur sizes its state table only by growing it. A missing tool, a compile error, a time-out, a run out of memory or a run that finds no error where one is expected fails the target.
 
 ## Results
 
-Measured from a clean build with `make -C dv/murphi` on the shared build machine, which took 3 min 50 s in all. Generating and compiling each verifier takes about 30 s of that.
+Measured with `make -C dv/murphi all reference` and then `make -C dv/murphi -j2 faults msg-faults` on the shared build machine, while other jobs kept its load near 15 on 8 cores. The first command took 10 min 37 s with the message-model verifiers already compiled, and the second 7 min 43 s. Generating and compiling one verifier takes 1 to 2 min under that load.
 
-| model | states | rules fired | check time |
-|---|---|---|---|
-| qlock_msg | 558,231 | 2,696,590 | 100 s |
-| qlock_home_pipe | 648,470 | 4,964,600 | 97 s |
-| qlock_msg, reference rule | fails after 7 steps | | 1 s |
-| qlock_home_pipe, faults | each fails within 8 cycles | | under 1 s each |
+| target | model | states | rules fired | check time |
+|---|---|---|---|---|
+| `qlock_msg` | reader-writer, 3 tiles, 2 locks | 385,168 | 1,769,546 | 119 s |
+| `qlock_msg_4tile` | reader-writer, 4 tiles, 1 lock | 243,637 | 1,412,458 | 143 s |
+| `qlock_msg_excl` | exclusive only, release 1.0 bounds | 558,173 | 2,696,374 | 176 s |
+| `qlock_home_pipe` | home pipeline | 943,126 | 5,134,952 | 123 s |
+| `reference` | message model, reference rule | fails after 7 steps | | 3 s |
+| `faults` | home pipeline, each of 11 switches | fails within 9 cycles | | under 12 s each |
+| `msg-fault-EVICT_BUSY_ENTRY` | message model | fails after 12 steps | | 61 s |
+| `msg-fault-READER_REL_NO_POISON` | message model | fails after 13 steps | | 68 s |
+| `msg-fault-READER_GRANTS_WRITER` | message model | fails after 11 steps | | 26 s |
+| `msg-fault-EARLY_DRAIN_GRANT` | message model | fails after 6 steps | | 1 s |
 
-State counts are the same in every run. Check times depend on the load of the machine and ranged from 63 s to 147 s for the message model.
+State counts are the same in every run. Check times depend on the load of the machine, and the final liveness pass takes 40 to 60 percent of each message-model check. Release 1.0's model explored 558,231 states at the same bounds as `qlock_msg_excl`. The difference comes from the heuristic symmetry reduction, which does not always find one canonical form. With exhaustive symmetry reduction and the liveness property removed, development runs of release 1.0's model and of the exclusive-only configuration explored the same number of states and fired the same number of rules.
 
 ## Message model (qlock_msg.m)
 
 ### Scope
 
+The model is one file. The make targets build three configurations from it, changing only the constants and dropping the cover points that a configuration cannot reach.
+
+| target | tiles | NEXT registers per tile | locks | acquire modes | acquires | tile resets |
+|---|---|---|---|---|---|---|
+| `qlock_msg` | 3 | 2 | 2 | reader and writer | 3 | 2 |
+| `qlock_msg_4tile` | 4 | 1 | 1 | reader and writer | 4 | 2 |
+| `qlock_msg_excl` | 3 | 2 | 2 | writer only | 4 | 2 |
+
+The exclusive-only configuration runs release 1.0's traffic at release 1.0's bounds through the reader-writer rules. The 4-tile configuration has no NACK, backoff or eviction, because its one lock always finds its entry or a free way.
+
 | item | modelled as |
 |---|---|
-| tiles | 3, symmetric (scalarset) |
-| NEXT registers | 2 per tile |
-| locks | 2, both in the one set of a one-way table, so the second lock is NACKed while the first has an entry |
-| home | one, serial, the rules of the design contract for ACQ and REL |
-| network | one FIFO per (class, source, destination): request tile to home, forward home to tile, response home to tile and tile to tile. Any interleaving across classes and pairs is allowed |
-| software | LOCK_ACQ into any FREE register with the DUP_LOCK refusal, LOCK_REL with or without clear-poison while HELD |
+| tiles | symmetric (scalarset) |
+| locks | in the one set of a one-way table, so with 2 locks the second is NACKed while the first has an entry that is not idle |
+| home | one, serial, with release 1.0's rules for a writer's ACQ and REL and rules 1 to 7 with the idle-entry rule of the Camiguin-SYNC architecture, section Reader-writer queue locks |
+| network | one FIFO per (class, source, destination): request tile to home (ACQ, REL, ACTIVE), forward home to tile (FWD, COUNT), response home to tile (GRANT, REL_DONE, NACK, ACTIVE_ACK) and tile to tile (GRANT). Any interleaving across classes and pairs is allowed |
+| software | LOCK_ACQ in either mode into any FREE register with the DUP_LOCK refusal in any mode, LOCK_REL while HELD, and for a writer also with clear-poison |
 | NACK backoff | a BACKOFF register may resend its ACQ at any later step |
-| tile reset | any tile at any step, applying the recovery sequence to both registers |
+| tile reset | any tile at any step, applying the recovery sequence to every register in every state of both modes. Readers release without poison, and writers poison under the poison policy |
 | recovery policy | release or poison, chosen at the start, both explored |
-| bounds | 4 acquires in total, 2 tile resets in total |
 
-Two NEXT registers per tile reach every case the protocol separates at one tile: a register reused while its REL is in flight, a RELEASING and a WAITING register on the same lock, and two locks at once. A tile with three busy registers is not reached.
+Two NEXT registers per tile reach every case the protocol separates at one tile: a register reused while its REL is in flight, a RELEASING or ACTIVATING register and a WAITING register on the same lock, and two locks at once. A tile with three busy registers is not reached.
 
-Messages carry the lock as a check field (the hardware sends it only in ACQ and REL). Idle register fields and consumed message slots are undefined to keep the state count down.
+Messages carry the lock as a check field (the hardware sends it only in ACQ, REL and ACTIVE). Idle register fields, idle entry fields and consumed message slots are undefined to keep the state count down. A reader keeps its successor's tile and index only while it owes that successor a GRANT.
 
 ### Properties
 
 | property | form |
 |---|---|
-| mutual exclusion | invariant: at most one HELD register per lock over all tiles |
-| exactly one token per lock | invariant: HELD registers, RELEASING registers whose REL has not been accepted, GRANT messages in flight and a free home entry (absent, or kept with empty TAIL) add up to 1 for each lock |
-| FIFO grant order | the home records every accepted ACQ per lock, and every GRANT taken by a WAITING or ABANDONED register must name the oldest record |
-| poison mark | a per-lock mark is set by a poison-policy recovery release, cleared by a clear-poison release and by eviction. Every GRANT taken must carry the mark, and a kept entry must hold it |
-| TAIL consistency | invariant: a valid TAIL names a register that is busy on that lock |
-| unexpected messages | every message a register state does not expect stops the run, and so does a channel overflow (4 requests per tile, 2 forwards per tile, 2 responses per channel). No channel bound was exceeded |
+| mutual exclusion | invariant: a HELD writer is the only HELD register of its lock, in either mode |
+| readers of one group hold together | invariant: in acceptance order, no writer that has not released lies between two HELD readers of one lock |
+| group FIFO order | the model records every accepted ACQ per lock, in acceptance order, until its register releases. A GRANT taken by a writer must name the oldest record, and a GRANT taken by a reader may have only reader records ahead of it |
+| exactly one token per lock | invariant: the exclusive token of each lock is in exactly one place. It is held by a HELD writer, a RELEASING writer whose REL has not been accepted or a GRANT to a writer in flight, by a reader group (known active at the home, announced by an ACTIVE(k, W) in flight or by an ACTIVE(open) in flight that will be answered, or owed by a COUNT in flight to an ACTIVATING register), or by an absent or idle entry |
+| reader count | invariant: while the group is known active, c equals the readers of the group that have not released plus the reader RELs in flight. While no group is known active c is 0 or negative, and with no entry or an idle one no such reader exists |
+| poison mark | a per-lock mark is set by a poison-policy recovery release of a writer, cleared by a clear-poison release and by eviction. Every GRANT taken, in either mode, must carry the mark, and an idle kept entry must hold it |
+| TAIL, leader and drain writer | invariants: a valid TAIL names a busy register of its lock in the TAIL's mode, a waiting group's leader names a busy writer of its lock, and a drain writer names a writer of its lock that is still WAITING or ABANDONED |
+| unexpected messages | every message a register state does not accept stops the run, as do a second FWD or COUNT to one register, an ACTIVE(k, W) while a group is known active, a reader's REL for an absent lock, an ACQ that finds an entry in no state the rules name, and a channel overflow (4 requests per tile, 3 forwards per tile, 2 responses per channel). No channel bound was exceeded |
 | deadlock freedom | stuck-mode deadlock detection, with one idle rule enabled only when every register is FREE and every channel is empty |
-| progress | liveness: from every reachable state a state with all registers FREE and all channels empty can be reached, and in such a state no accepted ACQ is left ungranted |
+| progress | liveness: from every reachable state a state with all registers FREE and all channels empty can be reached, and in such a state every entry is absent or idle and no accepted ACQ is left |
 
-Cover points, each of which must be reached: FWD ahead of GRANT, FWD overtaking REL, FWD to an ABANDONED register, GRANT passed on by an ABANDONED register under each policy, NACK freeing an ABANDONED register, NACK and resend after backoff, register reuse while its REL is in flight, REL dropped because TAIL is another register, REL dropped because the lock has no entry, kept poisoned entry granted, kept poisoned entry evicted, clear-poison release, and tile reset in HELD (each policy), BACKOFF, RELEASING and ABANDONED. A reset in WAITING is reached on the path to every ABANDONED cover.
+A lost or duplicated GRANT, ACTIVE, COUNT or ACTIVE_ACK breaks the token or the reader count, stops the run as an unexpected message, or leaves a register that never frees, which the progress check finds.
+
+Cover points, each of which must be reached in the configurations that can reach it:
+
+- release 1.0: FWD ahead of GRANT, FWD overtaking REL, FWD to an ABANDONED register, GRANT passed on by an ABANDONED register under each policy, NACK freeing an ABANDONED register, NACK and resend after backoff, register reuse while its REL is in flight, REL dropped because TAIL is another register, REL dropped because the lock has no entry, kept poisoned entry granted, kept poisoned entry evicted, clear-poison release, and tile reset in HELD (each policy), BACKOFF, RELEASING and ABANDONED. A reset in WAITING is reached on the path to every ABANDONED cover.
+- home rules: a reader joining the known-active group, opening a waiting group, joining a waiting group and granted by the home into a group not yet known active, a writer queued behind the known-active group and closing a waiting group (also with TAIL empty), ACTIVE(k, W) and ACTIVE(open) taken, ACTIVE(open) from a former leader ignored, the drain writer granted, c below zero, a reader REL with a FWD in flight, a poisoned entry kept after its last reader, a kept poisoned entry granted to a reader, and a poisoned entry of a reader group kept from eviction.
+- tile rules: a reader passing a GRANT on its own GRANT, on a FWD while HELD and on a FWD while RELEASING, a GRANT passed on by an ABANDONED reader, a link-only FWD and a FWD naming a writer at a reader, a RELEASING writer granting a reader, a COUNT parked in WAITING, HELD and ABANDONED, a parked COUNT sent on as ACTIVE(k, W), a COUNT answering ACTIVE(open), and tile reset in HELD as a reader and in ACTIVATING.
+
+### Planted faults
+
+Each switch is false in the model and set to true in a build copy by `make -C dv/murphi msg-fault-SWITCH`. The run must stop on the check named here, and the trace is kept under `dv/tests/cases/murphi/` as `rw_<switch in lower case>_trace.txt` for a directed test. Tiles are T0, T1 and T2, and L and M are the two locks.
+
+| switch | fault | check that fails | steps |
+|---|---|---|---|
+| `EVICT_BUSY_ENTRY` | eviction takes any poisoned entry with an empty TAIL, as release 1.0 did (design review W1) | exactly one token per lock | 12 |
+| `READER_REL_NO_POISON` | a reader's REL carries poison 0 instead of its grant's poison (design review W3) | grant poison differs from the lock's mark | 13 |
+| `READER_GRANTS_WRITER` | a reader passes its GRANT to a writer named by a FWD that is not link-only | exactly one token per lock | 11 |
+| `EARLY_DRAIN_GRANT` | a writer that closes a waiting group is made drain writer at once, and the home grants it when c is zero without waiting for the group's ACTIVE | exactly one token per lock | 6 |
+
+The traces run as follows. The first two need the poison policy, and the other two fail under either policy. With 2 threads a run may record a different trace, so a directed test is written from the trace file and not from this list.
+
+- `EVICT_BUSY_ENTRY`: T1 launches ACQ(W) L, T2 ACQ(R) L and T0 ACQ(W) M, and T1 and T2 are reset while waiting. The home grants L to T1 and forwards T2 to it. T1 passes a poisoned GRANT to T2 and sends ACTIVE(open). T2 releases at once, and its REL empties TAIL. T0's ACQ M then evicts L while the ACTIVE(open) is still in flight.
+- `READER_REL_NO_POISON`: T1 launches ACQ(W) L, T2 and T0 ACQ(R) L, and T1 and T0 are reset while waiting. The home grants T1 and forwards T0 to it. T1 passes a poisoned GRANT to T0, whose REL carries poison 0 and empties TAIL before the ACTIVE(open) arrives. The home grants T2 with poison 0.
+- `READER_GRANTS_WRITER`: T1 launches ACQ(W) L, T2 ACQ(W) L and T0 ACQ(R) L, and T1 is reset while waiting. The home grants T1, forwards T0 to T1, and on T2's ACQ forwards T2 to T0 and sends COUNT to T1. T1 passes its GRANT to T0 with ACTIVE(open), and T0 passes a GRANT to T2.
+- `EARLY_DRAIN_GRANT`: T1 launches ACQ(W) L, T2 ACQ(W) L and T0 ACQ(R) L. The home grants T1, opens T0's group behind it and, on T2's ACQ, grants T2 while T1's GRANT is still in flight.
+
+With the token invariant removed, a development run of `READER_GRANTS_WRITER` stopped on "grant order differs from acceptance order" and one of `EVICT_BUSY_ENTRY` on "ACTIVE for an absent lock", so the token invariant is not the only check that sees these faults.
 
 ### Left out
 
 - PURGE and PURGE_DONE, and the port staying closed until PURGE_DONE. A reset tile may acquire again at once, which allows more behaviour than the hardware.
 - STAT messages, counters and the wait counter.
-- Window state, blocking WAIT reads and the clock-gate handshake.
-- More than 4 acquires or 2 resets in one run, more than 2 locks, and tables with more than one way.
-- Timing. NACK_BACKOFF is any delay, and the lease timer is not modelled.
+- Window state, the STATUS shared bit, blocking WAIT reads and the clock-gate handshake.
+- In the 3-tile reader-writer configuration, more than 3 acquires in one run. Queues of four registers on one lock, such as a group closed by a second writer while an earlier group is still active, are reached only in the 4-tile configuration, which has one lock, so they are never combined with NACK, eviction or two busy registers on one tile. The 3-tile configuration with 4 acquires, and the 4-tile configuration with 2 NEXT registers per tile, each with only 1 reset, did not finish inside 300 s in development runs.
+- The design review's W1 sequence in full (a writer holding beside the reader after the eviction), which needs 5 acquires. The model reaches the same faulty eviction in a shorter form, with the group's ACTIVE(open) still in flight.
+- More than 2 resets in one run, more than 2 locks, tables with more than one way, and groups of more than 6 readers (c is modelled from -6 to 6).
+- Timing. NACK_BACKOFF is any delay, the lease timer is not modelled, and neither are the latency bounds of reader-writer queue locks.
 
 ## Home pipeline model (qlock_home_pipe.m)
 
@@ -78,42 +123,84 @@ The home is modelled as three stages with no stall between them.
 |---|---|---|
 | 0 | c | input queue head accepted, set read issued |
 | 1 | c+1 | read data returned, merged with the write made at the read edge |
-| 2 | c+2 | merged with the write of the request directly ahead, decide, write the set at the end of the cycle, push FWD or response |
+| 2 | c+2 | merged with the write of the request directly ahead, decide, write the set at the end of the cycle, push up to two messages |
 
-The table is a one-read, one-write RAM that returns old data when a read meets a write to the same row at the same edge. Each table write stores the whole set, and one register keeps the last write (set and data) for the merges. A request accepted in cycle c misses exactly two writes: the one at the end of cycle c (merged as it leaves stage 1) and the one at the end of cycle c+1 (merged in stage 2). Writes are made for every request, including NACK and dropped REL, with the row unchanged.
+The table is a one-read, one-write RAM that returns old data when a read meets a write to the same row at the same edge. Each table write stores the whole set with every field of its entries, and one register keeps the last write (set and data) for the merges. A request accepted in cycle c misses exactly two writes: the one at the end of cycle c (merged as it leaves stage 1) and the one at the end of cycle c+1 (merged in stage 2). Writes are made for every request, including NACK, a dropped REL and an ACTIVE that gets no answer, with the row unchanged.
 
 | item | modelled as |
 |---|---|
-| table | 2 sets of 2 ways. Locks 0, 1 and 2 share set 0, so set 0 overflows, and lock 3 is in set 1 |
-| requesters | 2, symmetric |
-| requests | any ACQ or REL (with or without poison) from any requester on any lock, at most 4 per run, at most one per cycle into an input queue of 2 |
+| table | 2 sets of 2 ways. The main lock and two fill locks share set 0, so set 0 overflows, and the far lock is in set 1. The fill locks take the same requests and are symmetric (scalarset) |
+| entry | lock, TAIL (valid, requester, mode), poisoned, c, known-active, drain writer (valid, requester), waiting group size and leader. A group size of 0 means that no group waits, and idle fields are undefined |
+| requesters | 2 tiles, symmetric (scalarset), with one NEXT register each |
+| requests on the main lock | ACQ(W) and ACQ(R), REL(W) and REL(R) each with either poison flag, ACTIVE(open) and ACTIVE(1, W) each with either poison flag, where W is the other requester |
+| requests on the fill and far locks | ACQ(W) |
+| request bounds | at most 4 per run, at most one per cycle into an input queue of 2 |
+| decision | rules 1 to 7 and the idle-entry rule of the interface specification, applied to one request per cycle |
 | sweep | 2 rows, one per cycle after reset. The table starts undefined, and requests wait in the input queue until the sweep has ended |
-| outputs | forward and response queues of 3 entries, drained by a network ready input chosen each cycle. An entry can leave in the cycle it is written |
-| stall | a request is accepted only while each output queue has room for it and every request already in flight, so stage 2 never stalls |
+| outputs | a forward queue (FWD, COUNT) and a response queue (GRANT, REL_DONE, NACK, ACTIVE_ACK) of 6 entries each, drained by a network ready input chosen each cycle, one message per queue per cycle. An entry can leave in the cycle it is written |
+| stall | a request is accepted only while each output queue has room for the most messages its kind can push there and for those of every request in flight, so stage 2 never stalls |
+
+| request | forward slots | response slots |
+|---|---|---|
+| ACQ(W) | 2 | 1 |
+| ACQ(R) | 1 | 1 |
+| REL(W) | 0 | 1 |
+| REL(R) | 0 | 2 |
+| ACTIVE | 0 | 2 |
+
+The inputs are any sequence of these requests, not only those that the protocol sends, so an entry can reach states that the protocol never reaches (a REL(R) from a writer that is TAIL, for example). The decision handles such states by taking the first matching case in a fixed order, which is listed with the decisions for the specification. The protocol properties of reader-writer locks are checked by the message model. This model checks that the pipeline makes the same decisions as a serial home.
+
+Read data that a complete merge will replace is undefined in the clean run to keep the state count down. The field fault switches read that data, so it is kept when one of them is set.
 
 ### Properties
 
 | property | form |
 |---|---|
-| ownership and data | stage 2 asserts that its merged row equals the serial table's row, and that its output equals the serial output. After every cycle the table equals the serial table (invariant) |
-| responses in order | outputs are pushed in request order and compared with the serial output at the push |
-| mutual exclusion at the home | a home GRANT only while the lock's token is at home (set by REL_DONE, cleared by GRANT) |
-| FIFO | a FWD goes to the last accepted requester of its lock and names the new one, and REL_DONE goes only to that requester |
+| ownership and data | stage 2 asserts that its merged row equals the serial table's row, that both of its messages equal the serial messages, and that the row it writes equals the serial table's row. After every cycle the table equals the serial table (invariant) |
+| exclusive traffic as in release 1.0 | an exclusive request on a set that holds no reader state must give the row and the single message of the release 1.0 decision, which the model keeps for this check. A set holds no reader state when every entry has c = 0, known-active clear, no drain writer, no waiting group, an exclusive or empty TAIL, and the poisoned flag set if TAIL is empty |
+| one operation per cycle | an exclusive request at the head of the input queue must be accepted when only exclusive requests are in flight and both output queues are empty. Its message is then pushed two cycles after acceptance, as in release 1.0 |
+| mutual exclusion and FIFO at the home | while the main lock has seen exclusive requests only: a home GRANT only while its token is at home, a FWD only to the last accepted requester, naming the new one, and REL_DONE only to that requester |
+| no lost or duplicated message | output overflow stops the run, and at quiescence the main lock's token state agrees with the table while it has seen exclusive requests only |
 | one entry per lock | invariant over the ways of a set |
-| no lost or duplicated response | output overflow stops the run, and at quiescence the token state agrees with the table |
 | no deadlock | stuck-mode deadlock detection, and liveness: the pipeline and outputs can always drain |
 | uncleared rows | a request that reads a row before the sweep wrote it compares an undefined row and fails |
 
-Cover points, each of which must be reached: each merge, FWD, NACK, dropped REL, kept poisoned entry granted, kept poisoned entry evicted, a request waiting for the sweep, and the input held by the outputs.
+Cover points, each of which must be reached:
 
-The fault switches remove the stage 1 merge, remove the stage 2 merge, or end the sweep one cycle early. Each must fail the run, which shows the comparison can see these faults.
+- release 1.0 cases: each merge, FWD, NACK, dropped REL(W), kept poisoned entry granted, kept poisoned entry evicted, a request waiting for the sweep, the input held by the outputs, three exclusive requests in flight, and an exclusive request compared with the release 1.0 decision
+- acquires: a shared acquire of a free lock, a reader joining the known-active group with a link-only FWD, a reader opening a waiting group, a reader joining a waiting group by FWD, a reader granted by the home before its group is known active, a writer becoming the drain writer, a writer closing a waiting group with FWD and COUNT, and with an empty TAIL
+- releases: c below zero, the poisoned flag taken from a reader release, a reader release answered by REL_DONE and one without answer, the drain writer granted on a reader release, a group ending that frees the entry, a group ending that leaves an idle poisoned entry, and a busy poisoned entry with an empty TAIL kept from eviction (the ACQ is NACKed)
+- ACTIVE: ACTIVE(open) answered, ACTIVE(open) from a writer that is not the leader ignored, ACTIVE(k, W) taken, and the drain writer granted on ACTIVE
+
+### Fault switches
+
+Each switch must make the run fail on one of the serial comparisons of stage 2 (`make -C dv/murphi faults`).
+
+| switch | fault |
+|---|---|
+| NO_BYPASS_S1 | the stage 1 merge is removed |
+| NO_BYPASS_S2 | the stage 2 merge is removed |
+| EARLY_SWEEP_DONE | requests are accepted one cycle before the sweep ends |
+| NO_BYPASS_MODE | the merges leave out the TAIL mode |
+| NO_BYPASS_COUNT | the merges leave out c |
+| NO_BYPASS_ACTIVE | the merges leave out known-active |
+| NO_BYPASS_DRAIN | the merges leave out the drain writer (valid and requester) |
+| NO_BYPASS_SIZE | the merges leave out the waiting group size |
+| NO_BYPASS_LEADER | the merges leave out the leader |
+| EVICT_EMPTY_TAIL | stage 2 evicts by the release 1.0 rule, any entry with an empty TAIL |
+| SINGLE_PUSH | stage 2 pushes only the first of two messages |
+
+A field switch leaves its field out only of an entry that the write updated in place (same lock in the stale and the written entry), so the failure it causes is a value difference and not the contents of an empty way. EVICT_EMPTY_TAIL and SINGLE_PUSH change the decision of stage 2 only, and fail on the output comparison. The other switches fail on the row comparison.
 
 ### Left out
 
 - The hash from lock address to slice and set, the 256-set by 4-way size and the 128-cycle length of the sweep.
 - Way masks. A write carries the whole set, so a design that writes one way with a mask must merge per way.
-- Counters, error records for ErrPoisonEvicted, and the STAT path.
-- More than 4 requests in one run.
+- The RTL's queue depths and its room flags registered one cycle early. The model checks room in the cycle of acceptance against 6 entries per queue.
+- Reader requests and ACTIVE on the fill and far locks, so two entries with reader state never share a set, and REL on those locks.
+- More than one NEXT register per tile, more than 4 requests in one run, and group sizes above 1 in ACTIVE(k, W).
+- The has_succ flag of REL, which no home rule reads.
+- Counters (including ACQ_SHARED and DRAIN_GRANT), error records for ErrPoisonEvicted, the STAT path and PURGE markers.
 
 ## Counterexamples found during development
 
@@ -183,3 +270,28 @@ Test: start from random table contents (Verilator random reset values), and laun
 10. The home's same-set merge covers two writes, the one at the edge where the request's read is issued and the one made by the request directly ahead. This holds for a RAM that returns old data on a read that meets a write to the same row. (Cases 6 and 7)
 11. Queue-lock requests are accepted from the cycle after the last sweep write, and never in the cycle of that write. (Case 8)
 12. The home accepts a request only while each output queue has room for it and for every request in flight, and the pipeline never stalls between stages. A stall inside the pipeline would change the distances the merges of decision 10 rely on.
+
+## Reader-writer decisions for the specification
+
+The Camiguin-SYNC architecture, section Reader-writer queue locks, leaves these points open. The model takes them as stated, and the numbers are kept stable so that other documents can refer to them.
+
+| number | decision |
+|---|---|
+| 1 | The NEXT register states are those of release 1.0 plus ACTIVATING. Only a writer enters ACTIVATING, after it has granted a reader successor with no COUNT parked and sent ACTIVE(open). It leaves on exactly one of ACTIVE_ACK, which frees it, or COUNT, on which it sends ACTIVE(k, W) and is freed. |
+| 2 | A NEXT register adds its own mode, the successor's mode and link-only flag, and a parked COUNT (valid, group size k, drain writer tile and NEXT index). Its poison field keeps the poison of its own grant in both modes. |
+| 3 | WAITING accepts GRANT, FWD, NACK and, for a writer, COUNT. HELD accepts FWD and, for a writer, COUNT. RELEASING accepts REL_DONE and FWD. ABANDONED accepts GRANT, FWD, NACK and, for a writer, COUNT. ACTIVATING accepts ACTIVE_ACK and COUNT. FREE and BACKOFF accept nothing. Any other message is a protocol error, and a link-only FWD never reaches a writer nor a COUNT a reader. |
+| 4 | A COUNT always finds its writer with the reader successor already recorded, because the FWD naming that reader was sent earlier on the same forward channel. In WAITING, HELD or ABANDONED the COUNT is parked. In ACTIVATING it makes the register send ACTIVE(k, W) at once. It never reaches RELEASING, because the FWD that ends RELEASING was sent before it. |
+| 5 | A writer that releases with a reader successor (from HELD, on a FWD while RELEASING, or as an ABANDONED writer passing its GRANT) sends GRANT to the reader, then ACTIVE(k, W) if a COUNT is parked, which frees the register, or ACTIVE(open), which moves it to ACTIVATING. The GRANT and every ACTIVE of that release carry the same poison flag. |
+| 6 | A reader passes a GRANT only to a reader named by a FWD that is not link-only. It passes it when its own GRANT arrives, at once on such a FWD while HELD, or on such a FWD while RELEASING, and the passed GRANT carries the poison of its own grant. A FWD naming a writer, or a link-only FWD, only records that a successor exists, so that the reader's REL can report it. |
+| 7 | Every reader release sends REL(R) with has_succ and the poison of the reader's grant. With has_succ = 1 the register is freed at once, because the home sends nothing back. With has_succ = 0 it enters RELEASING and ends on exactly one of REL_DONE or FWD, granting the named reader first if the FWD requires it. |
+| 8 | ACTIVE carries the lock, the leader's tile and NEXT index, the open flag, for open = 0 the group size k and the drain writer (tile, NEXT index), and the poison flag passed to the group. The home sets the entry's poison flag from ACTIVE(k, W) and from an ACTIVE(open) that it answers, and ignores an ACTIVE(open) whose sender is not the leader of the waiting group at the tail. |
+| 9 | An abandoned reader that receives its GRANT first passes it as in decision 6 and then releases at once as a reader, with the poison of that GRANT and nothing added under either policy. On a FWD it records the successor, and on a NACK it is freed. Tile reset releases a HELD reader normally with the poison of its grant. |
+| 10 | Tile reset leaves an ACTIVATING register as it is, because it holds nothing and must still take its ACTIVE_ACK or COUNT. DUP_LOCK does not count ACTIVATING, as it does not count RELEASING, because the register has already passed the lock on. |
+| 11 | c is negative only while the tail group is not known active, that is while members have released before its ACTIVE arrived. Once the group is known active, c equals its readers that have not released plus their RELs in flight. The model allows c from -6 to 6. |
+| 12 | The home recognises a waiting reader group at the tail by a nonzero group size with its leader, and the known-active tail group by known-active with no drain writer. The two never exist together. The leader is cleared when the group closes (COUNT sent) or when its ACTIVE(open) is answered. |
+| 13 | An entry is idle when TAIL is empty, c = 0, known-active is clear, no drain writer is recorded and no waiting group is recorded. Only an idle entry is freed or kept. When rule 7 finds c = 0 with no drain writer and TAIL empty, a poisoned entry is kept idle with known-active cleared, and a clean one is freed. |
+| 14 | When a set has no free way, eviction takes the lowest-numbered way whose entry is idle, which is always a kept poisoned entry. An entry that is not idle is never evicted, whatever its TAIL, and the ACQ is NACKed instead. |
+| 15 | ACQ(R) on a kept idle entry follows rule 1 with a GRANT carrying poison 1 (c = 1, known-active, TAIL = R), and the entry keeps its poison flag for later direct grants to the group. ACQ(W) on a kept idle entry follows release 1.0 (GRANT with poison 1). |
+| 16 | The entry's poison flag is read only for the home's own grants. The home clears it whenever it grants a writer (rule 7 or a kept idle entry), and it is set again by ACTIVE, by a reader's REL while the group is not known active, or by a poisoned writer's REL that keeps the entry. |
+| 17 | A writer's REL keeps release 1.0's rule. When TAIL equals the releasing writer the entry records no group (c = 0, known-active clear, no drain writer, no waiting group), and the model asserts this. A reader's REL always finds its entry, because an entry with a reader still to release is never idle. |
+| 18 | The FWD that rule 4 sends to the TAIL reader of a waiting group names the writer with link-only = 0, and the FWD that it sends behind the known-active group is link-only. A reader treats both alike, as in decision 6. |

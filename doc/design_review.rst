@@ -6,8 +6,9 @@ The architecture was reviewed against the customer's requirements before any
 design work, by working concrete cases through it step by step: operations
 that meet on the same state, full tables and queues, errors and resets in
 mid-operation, and the latency and size budgets. Every fault below was shown
-with its failing case, and the architecture was then fixed. Faults found in
-later changes follow in the second table, in the same form.
+with its failing case, and the architecture was then fixed. Rows W1 to W4
+come from the same review of the plan for shared and exclusive queue locks.
+Faults found in later changes follow in the second table, in the same form.
 
 Test names are those of the test lists of ``dv/``, which the Camiguin-SYNC
 verification plan describes. The README gives their results and the known
@@ -177,6 +178,57 @@ Architecture
        of a slice share banks, and range_alias checks the sharing. make pnr
        PNR_UNIT=cmg_range_home lays it out, and that layout has not
        finished.
+   * - W1
+     - T0 holds lock L as a writer under the poison policy and T1 queues as
+       a reader. T0 is reset and passes a poisoned grant, T2 joins the active
+       group and releases as TAIL, which leaves TAIL empty while T1 still
+       holds. A fifth lock of the full set evicts L, a writer then takes a
+       fresh entry and holds L beside T1, and T1's later REL drives the new
+       count to -1.
+     - high
+     - An entry is idle only with TAIL empty, c = 0, no drain writer and no
+       group waiting for its ACTIVE, and only an idle entry is evicted or
+       freed.
+     - make model (qlock_msg, qlock_msg_4tile, the planted fault
+       EVICT_BUSY_ENTRY, which must fail, and the pipeline fault
+       EVICT_EMPTY_TAIL). The directed
+       test top_rw_evict_reader_holds is planned with the RTL and not written
+   * - W2
+     - On the large mesh a leader 12 hops from the home grants a reader, and
+       a writer one hop from the home closes the group before the leader's
+       ACTIVE(open) arrives. The group size then returns only by COUNT and
+       ACTIVE(k, W), and the writer wakes after 96 cycles against the 56 of
+       the last-reader bound.
+     - medium
+     - The last-reader bound counts from the later of the last release and
+       the group's ACTIVE reaching the home, and a bound of 6hL + 2h2 + 22
+       covers the crossing.
+     - the bounds table of the interface specification. The tests
+       top_rw_crossing_latency_large and top_rw_active_crossing are planned
+       with the RTL and not written
+   * - W3
+     - T0 is reset while holding as a writer and passes a poisoned grant to
+       T1 with an ACTIVE(open) that is delayed. T1 releases, TAIL empties,
+       and T2's shared ACQ is granted by the home with the entry's clear
+       flag before the ACTIVE sets it. The mirror case gives a false poison
+       after a clear.
+     - medium
+     - A reader's REL carries the poison flag of its grant, and the home
+       sets the entry's flag from it while the group is not known active.
+     - make model (qlock_msg, and the planted fault READER_REL_NO_POISON,
+       which must fail). The directed test top_rw_poison_late_active is planned with
+       the RTL and not written
+   * - W4
+     - The last release of a reader group must reach the home, which alone
+       counts the group, before the writer behind it is granted, so that
+       handoff cannot be one direct message within 2h + 10.
+     - medium
+     - No protocol change. The specification states this as the one handoff
+       through the home, with its own bound, and keeps 2h + 10 for every
+       handoff from a writer and between readers.
+     - the bounds table of the interface specification, and make model (the
+       planted fault READER_GRANTS_WRITER, which must fail). The latency tests of
+       every bound row are planned with the RTL and not written
 
 Later changes
 =============

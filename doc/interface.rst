@@ -352,11 +352,20 @@ still completing (the NEXT register is RELEASING, or ACTIVATING after a
 handoff to readers), because such a register does not count for DUP_LOCK.
 
 LOCK_REL on a window HOLDING a lock ends the window at once with OK, hold 0,
-poison 0 and shared 0. If a successor is already known, the grant goes
-straight to it and the home sees nothing. Otherwise REL goes to the home and
-the NEXT register stays busy (RELEASING) until the home frees the lock or a
-successor appears. LOCK_REL on an IDLE or DONE window ends it with NOT_HELD
-and sends nothing.
+poison 0 and shared 0. What the NEXT register sends depends on its mode:
+
+* A writer with a known writer successor grants it directly, and the home
+  sees nothing.
+* A writer with a known reader successor grants it directly and then sends
+  ACTIVE to the home. The register stays busy (ACTIVATING) until the home
+  has taken the group's size.
+* A writer with no known successor sends REL to the home and stays busy
+  (RELEASING) until the home frees the lock or a successor appears.
+* A reader always sends REL to the home. With a known successor the
+  register is freed at once, and otherwise it stays RELEASING until the home
+  answers or a successor appears.
+
+LOCK_REL on an IDLE or DONE window ends it with NOT_HELD and sends nothing.
 
 Poison marks a lock whose holder was reset under the poison recovery policy.
 Every grant of a poisoned lock shows poison 1 in STATUS until a writer
@@ -367,21 +376,23 @@ If that set is full when another lock needs a way, one such poisoned free
 entry is evicted (which one is free), the mark is lost and an error record
 ErrPoisonEvicted is logged with the evicted lock address.
 
-A kept entry is evicted only after every window that was granted the lock has
-released it, by LOCK_REL or by a tile reset, and after the REL of the last
-release has reached the home. When the last holders were a reader group
-granted by a writer, the group's ACTIVE must have reached the home as well.
-An eviction therefore comes no earlier than 2h + 4 cycles after the last
-LOCK_REL W beat of the lock, h from the releasing tile to the home. At zero
-load, an ACQ that needs a way in the full set can evict the entry once it
-reaches the home after that REL and, after such a group, once its LOCK_ACQ W
-beat is also accepted at least 2hL cycles after the group's first grant
-(both as described under queue order below). An earlier ACQ cannot evict
-it.
+A lock holds its way until every window that was granted it has released
+it, by LOCK_REL or by a tile reset, and the REL of every such release has
+reached the home. When the last holders were a reader group granted by a
+writer, the group's ACTIVE must have reached the home as well. Reader RELs
+can reach the home in any order, so the REL of the last LOCK_REL is not
+enough. Each REL arrives no earlier than 2hk + 4 cycles after its own
+LOCK_REL W beat, hk from that releasing tile to the home. Only then can a
+kept entry be evicted. At zero load, an ACQ that needs a way in the full set
+can evict the entry once it reaches the home after every one of these RELs
+and, after such a group, once its LOCK_ACQ W beat is also accepted at least
+2hL cycles after the group's first grant (both as described under queue
+order below). An earlier ACQ cannot evict it, and is NACKed when the set is
+full.
 
 A set has 4 ways. A NACK happens only when every way holds a lock that a tile
-holds or waits for, or whose last release or last reader group's ACTIVE has
-not yet reached the home. The lock table is cleared after rst_ni, and until
+holds or waits for, or one of whose RELs or whose last reader group's ACTIVE
+has not yet reached the home. The lock table is cleared after rst_ni, and until
 that sweep ends (128 cycles) queue-lock requests wait at the home. They are
 neither NACKed nor dropped.
 
@@ -763,11 +774,13 @@ Everything else that can meet on one object has the outcome below.
    * - A reader's REL and an ACQ of the same lock
      - Order free. A reader's ACQ is granted by the home or by the releasing reader's tile, and a writer's ACQ only after that release. The acquirer is granted exactly once, with the same poison bit either way.
    * - A reader's ACQ and a writer's ACQ while a reader group holds the lock
-     - Order free. If the home takes the reader's ACQ first, the reader joins the holding group without waiting for a release, and the writer also waits for it. Otherwise the reader waits behind the writer.
+     - Order free. If the home takes the reader's ACQ first and no writer is queued behind the holding group, the reader joins that group without waiting for a release, and the writer also waits for it. Otherwise the reader waits behind every writer that the home took before it.
    * - A writer's ACQ and the ACTIVE of the reader group ahead of it
      - Order free. If the home takes the ACTIVE first, the writer queues behind the group as it stands. Otherwise the group's size reaches the home through the writer ahead of the group (COUNT, then ACTIVE). The writer is granted once, by the home, after every reader of the group has released.
    * - A reader's REL and the ACTIVE of its group
      - Order free. A release that reaches the home first is counted against the group, and no writer is granted before the home has taken the ACTIVE and every reader of the group has released.
+   * - A reader that releases and acquires again, repeatedly, before the ACTIVE of its group reaches the home
+     - Order free. With no writer queued behind the group, every new ACQ joins the same group, however often this repeats. Otherwise it waits behind the last queued writer. Each release counts against the group that the reader left, the ACTIVE is still taken, and the NEXT register of the writer that granted the group is freed.
    * - ACQ of a lock that the tile is still releasing
      - Accepted. The tile joins the queue after its own release, behind any waiter already forwarded to it.
    * - AMOs on one word
@@ -1118,13 +1131,24 @@ Offsets +0x2C to +0x3C of a slice's counters answer PSLVERR.
 A reader that the home grants on acceptance looks at the ports like one
 granted by the reader ahead of it, so ACQ_CONTENDED can be predicted exactly
 only where the rules under queue order fix when each ACQ arrives relative to
-the releases and ACTIVEs of its lock. A checker at the ports bounds it from
-below by the ACQs that reached the home while a writer held the lock or
-another ACQ of it waited there, plus the writers' ACQs that reached it while
-a reader held it, and from above by the ACQs that reached the home while the
-lock was not free, a lock being free when no window holds or waits for it and
-its last REL and last group ACTIVE have reached the home. For exclusive-only
-traffic ACQ_CONTENDED counts the ACQs forwarded to a tail, as in release 1.0.
+the releases and ACTIVEs of its lock. A checker at the ports bounds it as
+follows, counting only ACQs that are not NACKed:
+
+* From below by the writers' ACQs that reached the home while another
+  window held the lock or waited for it, plus the readers' ACQs that reached
+  it while a writer held the lock or waited for it. A reader's ACQ that
+  arrives while only readers hold or wait is left out, because the home
+  grants it on acceptance when the group's ACTIVE has already arrived, even
+  though a reader of that group still shows PENDING at the ports.
+* From above by the ACQs that reached the home while the lock was not free.
+  A lock is free when no window holds or waits for it, every REL of it has
+  reached the home and so has its last group's ACTIVE.
+
+The upper bound does not apply to a lock after a tile reset of a tile that
+had a NEXT register on it (held, waiting or abandoned). The reset tile's
+register stays in the queue without a window, so a later ACQ can be queued
+behind it while the lock looks free at the ports. For exclusive-only traffic
+ACQ_CONTENDED counts the ACQs forwarded to a tail, as in release 1.0.
 
 A writer whose ACQ reaches the home after the REL of every reader of a group
 and after the group's ACTIVE finds the lock free. It is granted on
@@ -1193,12 +1217,22 @@ The fairness row counts the requests ahead of a waiter in groups. A writer
 is one group, and readers queued one after another with no writer between
 them are one group, so exclusive-only use counts one handoff per holder as
 in release 1.0. In that test a tile has at most one request for the lock
-at a time, so the home has accepted at most tiles - 1 groups ahead of any
-request. At the ports a test counts the groups, other than the waiter's own,
-that hold the lock at some edge from the waiter's LOCK_ACQ W beat to its
-grant. A group holds from the grant of its first member to the LOCK_REL W
+at a time, so the home has queued at most tiles - 1 groups ahead of any
+request when it accepts it.
+
+At the ports a test counts the groups, other than the waiter's own, that are
+first granted after the waiter's LOCK_ACQ W beat and still hold the lock, or
+are not yet granted, 2h + 4 cycles after that beat (h from the waiter to the
+home). A group holds from the grant of its first member to the LOCK_REL W
 beat of its last, and readers granted with no writer granted between them
-are one group. This count cannot exceed the number of groups ahead.
+are one group. A group granted before the waiter was accepted ahead of it.
+A group that held at the W beat is not counted, even if its tile then
+acquires again and its new ACQ overtakes the waiter's on the mesh, because
+only that new request was ahead at the home. At zero load the waiter's ACQ
+arrives exactly 2h + 4 cycles after its W beat, so the count is at most the
+groups queued ahead of it. Load that holds the waiter's ACQ back for longer
+than another tile's whole hold and next acquire can raise the count above
+that number.
 
 Shared and exclusive queue locks have the bounds below, at zero load, with
 the same conventions. The uncontended acquire and the handoff above are the

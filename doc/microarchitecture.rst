@@ -436,18 +436,31 @@ count         11    c, signed count of the readers of the active group whose
 known_active  1     c holds the whole active group
 drain         10    valid, tile and NEXT index of the writer behind the
                     active group
-group_size    10    readers queued in a waiting reader group at the tail,
-                    0 when there is none
-leader        9     tile and NEXT index of the writer ahead of that group,
-                    valid while group_size is above 0
+group_size    7     members of the waiting group at the tail whose REL the
+                    home has not yet taken
+leader        10    valid, tile and NEXT index of the writer ahead of the
+                    waiting group
+closures      7     reader groups closed by COUNT whose ACTIVE(k, W) the
+                    home has not yet taken
 ============  ====  ==========================================================
 
-A way is 91 bits. The active group is the reader group that holds the lock,
+A way is 96 bits. The active group is the reader group that holds the lock,
 and a waiting group is a reader group whose leader has not yet granted it
-or whose ACTIVE the home has not yet taken. A group can take 8 NEXT
-registers of every tile of the large build (512), because abandoned
-registers of a reset tile stay queued while the tile acquires again, so c is
-10 bits plus sign and the group size 10 bits.
+or whose ACTIVE the home has not yet taken. The leader has its own valid
+bit, because the group size can fall to 0 while the leader's ACTIVE(open) is
+still on its way, and that ACTIVE must still be taken. The closure count
+tells the releases of a closed group from those of the waiting group behind
+it (rule 5 below).
+
+DUP_LOCK counts every busy register state except RELEASING and ACTIVATING,
+ABANDONED included, so a tile has at most one live register on a lock. A
+tile's REL also reaches the home ahead of its next ACQ of the lock. The
+group size and c therefore count at most one reader of each tile, 64 at the
+large build. Every counted closure has its own writer still waiting behind
+the closed group, so the closure count is at most 64 as well, and both
+fields fit in 7 bits. COUNT and ACTIVE keep their 10-bit group size fields,
+whose upper 3 bits are zero. c is kept at 10 bits plus sign, wider than the
+range from -64 to 64 that it can reach.
 
 Home actions
 ------------
@@ -516,40 +529,64 @@ home carries the entry's poisoned flag.
    the entry is known active with no drain writer makes the requester the
    drain writer, with a link-only FWD to TAIL if TAIL is a reader. ACQ(W)
    with a leader recorded closes the waiting group: FWD to TAIL if TAIL is
-   a reader, COUNT(group size, requester) to the leader, leader cleared. In
-   every case TAIL = W.
-5. REL(R): c - 1, and while known_active is clear the poisoned flag is set
-   from the REL, because every member of a group was granted the flag of
-   the writer ahead of it. If TAIL is the releaser, TAIL is emptied and the
-   home answers REL_DONE. Otherwise it answers nothing. With has_succ 0 a
-   FWD to the releaser is in flight and ends its register, and with has_succ
-   1 the register is already free.
-6. ACTIVE(k, W): c + k, known_active set, drain = W, poisoned flag from the
-   ACTIVE. ACTIVE(open) from the recorded leader: c + group size,
-   known_active set, leader cleared, poisoned flag from the ACTIVE,
-   ACTIVE_ACK. An ACTIVE(open) from any other register changes nothing and
-   gets no answer, because a COUNT is on its way to its sender, which then
-   sends ACTIVE(k, W).
-7. Whenever known_active is set and c reaches zero, known_active clears. A
-   drain writer is then granted with handoff 1, the poisoned flag moves into
-   that GRANT and the drain field is cleared. Otherwise an entry that is now
-   idle is freed, or kept when it is poisoned.
+   a reader, COUNT(group size, requester) to the leader, leader and group
+   size cleared, closure count + 1. In every case TAIL = W.
+5. REL(R) while known_active is clear, the closure count is 0 and a leader
+   is recorded comes from the waiting group at the tail, whose ACTIVE(open)
+   the home has not taken yet. It lowers the group size by one and leaves c
+   as it is. Every other REL(R) lowers c by one. While known_active is clear
+   the poisoned flag is set from the REL, because every member of a group
+   was granted the flag of the writer ahead of it. If TAIL is the releaser,
+   TAIL is emptied and the home answers REL_DONE. Otherwise it answers
+   nothing. With has_succ 0 a FWD to the releaser is in flight and ends its
+   register, and with has_succ 1 the register is already free.
+6. ACTIVE(k, W): c + k, known_active set, drain = W, closure count - 1,
+   poisoned flag from the ACTIVE. ACTIVE(open) from the recorded leader:
+   c + group size, known_active set, leader and group size cleared,
+   poisoned flag from the ACTIVE, ACTIVE_ACK. This also holds when the
+   group size has fallen to 0, and rule 7 then runs at once. An ACTIVE(open)
+   from any other register changes nothing and gets no answer, because a
+   COUNT is on its way to its sender, which then sends ACTIVE(k, W).
+7. Whenever known_active is set and c is zero after a request, known_active
+   clears. A drain writer is then granted with handoff 1, the poisoned flag
+   moves into that GRANT and the drain field is cleared. Otherwise an entry
+   that is now idle is freed, or kept when it is poisoned.
 
-An entry is idle when TAIL is empty, c = 0, known_active is clear and
-neither a drain writer nor a leader is recorded. TAIL empty alone does not
-mean that nobody holds the lock, because readers of the active group may
-still hold it. Only an idle entry is freed or kept poisoned, and only an
-idle way is evicted from a full set. A present entry is idle only when it is
-poisoned. No REL(R) or ACTIVE of an idle entry is still on its way, because
-until the home takes them c is above zero, a leader is recorded, or TAIL
-holds the writer that closed the group.
+An entry is idle when TAIL is empty, c = 0, known_active is clear, neither a
+drain writer nor a leader is recorded and the closure count is 0. TAIL empty
+alone does not mean that nobody holds the lock, because readers of the
+active group may still hold it. Only an idle entry is freed or kept
+poisoned, and only an idle way is evicted from a full set. A present entry
+is idle only when it is poisoned. No REL(R) or ACTIVE of an idle entry is
+still on its way, because until the home takes them c is above zero, a
+leader is recorded or a closure is counted.
 
 Only one group is active at a time, and a drain writer is granted only after
 its group's count is known and has reached zero. Every REL(R) that reaches
 the home before its group's ACTIVE therefore belongs to the group after the
-last granted writer, and c can be negative until that ACTIVE arrives. A
-waiting group and a known-active group without a drain writer never exist
-together.
+last granted writer. While known_active is clear and a closure is counted,
+that group is the oldest closed group, the only closed group that can hold
+the lock, and its RELs drive c below zero until its ACTIVE(k, W) arrives.
+Groups closed after it and a waiting group behind them have not been
+granted, so none of their members can release. With no closure counted,
+that group is the waiting group at the tail, and its RELs lower the group
+size instead.
+
+These relations therefore hold for every entry:
+
+* The group size is the number of members of the waiting group whose REL
+  the home has not taken.
+* c is 0 while a leader is recorded, known_active is clear and the closure
+  count is 0.
+* c is negative only while a closure is counted, and never below -k of the
+  oldest closed group.
+* Once its group is known active, c equals the group's readers that have
+  not released plus their RELs in flight.
+
+A reader can release and join the waiting group again by rule 3's third case
+any number of times while the leader's ACTIVE(open) is delayed, and neither
+the group size nor c grows. A waiting group and a known-active group without
+a drain writer never exist together.
 
 Two cases send two messages for one request: rule 2 with a reader at TAIL
 (GRANT to the requester and a link-only FWD) and rule 4 closing a waiting
@@ -662,7 +699,8 @@ The table returns the old row when a row is written at the read edge, so the
 results of the two requests ahead on the same set are bypassed from
 registers. The bypass registers hold the whole written set, reader fields
 included, so a request on the same set sees c, known_active, the drain
-writer, the leader and the group size as the request ahead left them.
+writer, the leader, the group size and the closure count as the request
+ahead left them.
 Every accepted request reserves slots in the forward and response queues
 until it leaves s2 (table below). The room flags, one per queue and
 reservation size, are registered one cycle early so that the NI ready does
@@ -673,7 +711,10 @@ the home.
 
 Requests of both modes take the same three stages, so the home still
 accepts one request per cycle and answers 4 cycles after the ejection, as in
-release 1.0. The count update adds -1, +1, k or the group size to c in s2.
+release 1.0. In s2 the count update adds -1, +1, k or the group size to
+c, -1 or +1 to the group size, and -1 or +1 to the closure count. A REL(R)
+picks between c and the group size from known_active, the leader's valid
+bit and a zero test of the closure count, all taken from the picked set.
 Rule 7 compares c with the negated increment rather than testing the sum, so
 the zero test does not wait for the adder.
 
@@ -726,7 +767,11 @@ above follow the models.
    * - question
      - decision
    * - how a waiting group is recognised at the home
-     - By a group size above 0, which also marks the leader valid. Both are cleared when the group closes (COUNT sent) or when its ACTIVE(open) is taken.
+     - By the leader's valid bit, because the group size can be 0 once every member has released. The leader and the size are cleared when the group closes (COUNT sent) or when its ACTIVE(open) is taken.
+   * - which count a REL(R) lowers
+     - The group size when known_active is clear, the closure count is 0 and a leader is recorded, and c otherwise. A REL(R) of a closed group still waiting for its ACTIVE(k, W) must lower c, because lowering the size of a newer waiting group instead would keep the closing writer from ever being granted. Lowering the size for the waiting group's own RELs keeps the size from wrapping when a reader releases and rejoins many times while the ACTIVE(open) is delayed, which would make the home ignore that ACTIVE and leave the leader in ACTIVATING.
+   * - what the closure count holds
+     - The reader groups closed by COUNT whose ACTIVE(k, W) the home has not taken. Rule 4's closing case adds one and ACTIVE(k, W) takes one away. It is at most the writers queued on the lock, so 7 bits hold it at the large build, and an entry is idle only when it is 0.
    * - which messages each register state takes
      - WAITING takes GRANT, FWD, NACK and, for a writer, COUNT. HELD takes FWD and, for a writer, COUNT. RELEASING takes REL_DONE and FWD. ABANDONED takes GRANT, FWD, NACK and, for a writer, COUNT. ACTIVATING takes ACTIVE_ACK and COUNT. FREE and BACKOFF take nothing.
    * - what the FWD to a TAIL reader carries when a writer closes its group
@@ -740,7 +785,7 @@ above follow the models.
    * - how many output slots a request reserves at the home
      - The most messages its kind can push into each queue (the table under lock home pipeline), so s2 never stalls.
    * - what c holds
-     - c is negative only while the tail group is not known active. Once it is, c equals the readers of the group that have not released plus their RELs in flight, which the message model checks as an invariant with c from -6 to 6.
+     - c is 0 while a leader is recorded, known_active is clear and the closure count is 0. It is negative only while a closure is counted, and never below -k of the oldest closed group. Once the group is known active, c equals the readers of the group that have not released plus their RELs in flight, which the message model checks as an invariant with c from -6 to 6.
    * - how the pipeline model decides on requests that the protocol never sends
      - It takes the first matching case. For ACQ(W): TAIL a writer (FWD to TAIL), a waiting group (rule 4 close), known active with no drain writer (rule 4 drain), TAIL a reader (FWD to it), otherwise a GRANT with the entry's poisoned flag, which is then cleared. For ACQ(R): TAIL a writer (rule 3 open), a waiting group (rule 3 join or home grant), known active (rule 2), TAIL a reader (FWD to it), otherwise rule 1. A REL(W) from TAIL on an entry that is not idle empties TAIL, takes the poisoned flag from the REL and keeps the entry. A REL or ACTIVE of a lock with no entry is dropped, and ACTIVE(k, W) replaces a recorded drain writer. For the requests that the protocol sends, these cases reduce to rules 1 to 7 and the idle rule.
 
@@ -1507,18 +1552,19 @@ row of every bank at once for the clearing sweeps.
 ==================  ============  ===================================  ======
 array               size          mapping                              macros
 ==================  ============  ===================================  ======
-lock table          256 x 364     2 row banks x 6 macros wide          12
+lock table          256 x 384     2 row banks x 6 macros wide          12
 sync memory data    2,048 x 64    16 row banks                         16
 sync memory check   2,048 x 8     256 rows of 8 check bytes, masked    2
 waiter stamps       256 x 32      2 row banks                          2
 ==================  ============  ===================================  ======
 
-A lock-table way is 91 bits (the fields under lock entry), so a set of 4
-ways is 364 bits, 6 macros wide. Everything else is in flops.
+A lock-table way is 96 bits (the fields under lock entry), so a set of 4
+ways is 384 bits and fills 6 macros exactly. One more bit in a way would
+need a seventh macro column, 14 macros in all. Everything else is in flops.
 
 The array sizes follow ``cmg_cfg_t``, and the wrapper chooses macros or
 flops for each array by its size. At the reduced preset only the sync memory
-data (256 x 64, 2 row banks) is in macros, and the lock table (16 x 182), the
+data (256 x 64, 2 row banks) is in macros, and the lock table (16 x 192), the
 check rows (32 rows of 8 check bytes) and the waiter stamps (32 x 32) are in
 flops.
 

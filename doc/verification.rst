@@ -885,8 +885,8 @@ lock:
 
 The order in which the home accepts ACQs cannot be seen at the ports. ACQs of
 different tiles cross the mesh with no order between them, a NACK and its
-retry are not visible, and an abandoned register of a reset tile can stay
-queued after the tile acquires again. The model therefore accepts any
+retry are not visible, and an abandoned register of a reset tile stays
+queued with no window. The model therefore accepts any
 acceptance order that is consistent with the ACQs' times, as it does for
 exclusive locks, and places an acquire in the queue only when its place is
 certain. One acquire is accepted ahead of another for certain when it was
@@ -923,15 +923,17 @@ wake                              a gated window of either mode is not woken at
 ================================  ==============================================
 
 A lock counts as holding a way while a window holds or waits for it in either
-mode, and after that until its last REL, and a group's ACTIVE, can have
-reached the home by the rule of the interface specification's section
-"Queue order" (never earlier than 2h + 4 cycles after the last LOCK_REL W
-beat). A NACK is accepted only while the set of one
-of the tile's acquires could be full of such locks. An ErrPoisonEvicted record
-is accepted only for a lock that could have been idle, with no holder and no
-waiter in either mode and its last REL and ACTIVE at the home by that rule,
-while its set could
-have been full with another lock waiting for a way. With the fault of W1 a
+mode, and after that until the REL of every release, and the last group's
+ACTIVE, can have reached the home by the rule of the interface
+specification's section "Queue order". Reader RELs can arrive in any order,
+so each REL is taken no earlier than 2hk + 4 cycles after its own LOCK_REL W
+beat (hk from that releaser to the home), not after the last one. A NACK is
+accepted only while the set of one of the tile's acquires could be full of
+such locks, and an eviction is an error while any lock of the set still
+holds its way in this sense. An ErrPoisonEvicted record is accepted only for
+a lock that could have been idle, with no holder and no waiter in either
+mode and every REL and its last ACTIVE at the home by that rule, while its
+set could have been full with another lock waiting for a way. With the fault of W1 a
 writer would be granted beside a holding reader, which fails the first check.
 
 The counters of each slice are checked as follows. Exact values hold in
@@ -943,9 +945,13 @@ counter        model
 ACQ            every acquire accepted in either mode, once however often it was
                NACKed
 ACQ_SHARED     every shared acquire accepted, never above ACQ
-ACQ_CONTENDED  at least the acquires that certainly found a conflicting holder
-               or a waiter, at most the acquires that were not certainly granted
-               at once
+ACQ_CONTENDED  at least the writers' acquires that certainly found another
+               window holding or waiting, plus the readers' acquires that
+               certainly found a writer holding or waiting, at most the
+               acquires that were not certainly granted at once. A reader that
+               found only readers ahead is left out of the lower bound, and
+               the upper bound is dropped for a lock once a tile with a NEXT
+               register on it has been reset
 DRAIN_GRANT    at least the writers whose ACQ certainly reached the home before
                the last release of the reader group ahead, at most the writer
                grants that follow a reader hold
@@ -1144,9 +1150,14 @@ Random and fairness tests
        and in groups.
 
 A waiter's groups are counted at the ports as the groups, other than its
-own, that hold at some edge from its W beat to its grant. A writer's hold is
-one group, and readers granted one after another with no writer granted
-between them are one group.
+own, that are first granted after its LOCK_ACQ W beat and still hold, or are
+not yet granted, 2h + 4 cycles after that beat, as the interface
+specification's section "Targets" defines them. A group that already held at
+the W beat is never counted, so a tile that releases and acquires again
+during the waiter's ACQ counts once. A writer's hold is one group, and
+readers granted one after another with no writer granted between them are
+one group. A waiter over the limit fails the test, and the test prints the
+groups it counted with their tiles and grant cycles.
 
 Unit benches
 ------------
@@ -1159,7 +1170,8 @@ which a poisoned way is not idle. The queue-lock bench's model of the home
 takes rules 1 to 7 and the idle rule of the microarchitecture manual, and the
 agent bench's scripted network sends COUNT, ACTIVE_ACK and the new FWD
 fields. A new build, qlock_large, runs the queue-lock bench at
-``CmgCfgLarge``, so that a group can reach 512 readers.
+``CmgCfgLarge``, so that a group can reach 64 readers, one live register of
+every tile, the most that DUP_LOCK allows.
 
 .. list-table::
    :header-rows: 1
@@ -1180,8 +1192,8 @@ fields. A new build, qlock_large, runs the queue-lock bench at
        per cycle while the NI takes one flit per cycle from each queue.
    * - qlock_rw_same_set
      - Two and three requests on one set, one and two cycles apart, so that
-       the mode, c, known_active, drain writer, group size and leader each
-       reach the decide stage through both bypass writes.
+       the mode, c, known_active, drain writer, group size, leader and
+       closure count each reach the decide stage through both bypass writes.
    * - qlock_rw_evict_idle
      - A full set in which one poisoned way is kept from being idle by each
        cause alone (c not zero with TAIL empty, known_active, a drain writer,
@@ -1189,9 +1201,39 @@ fields. A new build, qlock_large, runs the queue-lock bench at
        idle poisoned ways the lowest is evicted, with its ErrPoisonEvicted
        record.
    * - qlock_large_rw_count_limits
-     - On qlock_large, a group of 512 readers (8 NEXT indices of every tile),
-       an ACTIVE with k = 512, c below zero before an ACTIVE arrives, and every
-       reader released back to zero.
+     - On qlock_large, tiles 1 to 62 queue as readers behind a writer on
+       tile 0, with their NEXT indices spread over 0 to 7. The writer
+       releases, and tile 63 then closes the group with ACQ(W), so that
+       COUNT carries 62 and one closure is counted. Every reader releases
+       before the ACTIVE(k, W). c must fall to -62 with the group size left
+       at 0, and the ACTIVE must bring c back to zero, clear the closure
+       count and grant the writer. A second pass lets tile 63 join the group
+       as a reader instead. The ACTIVE(open) must be taken with a group size
+       of 63, and tile 0 then joins by rule 2, so that c reaches 64. A third
+       pass releases all 63 readers before the ACTIVE(open), so that the
+       group size falls to 0 with c at 0, and the ACTIVE(open) must then be
+       taken and free the entry. A fourth pass queues tiles 1 to 63
+       behind the holding writer as reader, writer, reader and so on, so
+       that 31 closures are counted at once. Each group is then granted and
+       released in turn, and the closure count must fall by one at every
+       ACTIVE(k, W). Every message of a tile reaches the home in the order
+       the tile sent it, so the leader's tile can neither join nor close
+       its own waiting group, and 62 and 63 are the largest group sizes
+       that legal traffic brings to the home by COUNT and by ACTIVE(open).
+   * - qlock_rw_rejoin_churn
+     - One reader joins a waiting group, is granted, releases and rejoins by
+       rule 3's third case 1,100 times while the bench holds back the
+       leader's ACTIVE(open). The group size must stay at 0 or 1 and c at 0
+       throughout. The ACTIVE(open) is then sent with the reader holding and
+       again, in a second pass, with the reader released. Both times it must
+       be taken and answered with ACTIVE_ACK, and in the second pass the
+       entry must become idle at once. In a third pass a writer W1 closes
+       the group while the ACTIVE(open) is held back, and a second reader
+       opens a new waiting group behind W1. The first reader then releases
+       and queues again behind W1. Its REL must take c to -1 and leave the
+       new group's size at 1, and its ACQ must raise that size to 2. The
+       ACTIVE(open), which must be ignored, and the ACTIVE(k, W1) are then
+       sent, and W1 must be granted with the closure count back at 0.
    * - qlock_rw_random, qlock_large_rw_random, qlock_reduced_rw_random
      - Random requests in both modes from tiles that the bench keeps legal,
        on a few sets, with backpressure on both queues.
@@ -1214,16 +1256,20 @@ Formal proof
 ------------
 
 The qlock_home proof of make formal is extended to both modes. Its harness
-takes the mode as a free field, adds ACTIVE (open, or with k from 1 to 3 and a
+takes the mode as a free field, adds ACTIVE (open, or with k from 0 to 3 and a
 drain writer among tiles 0 to 3), and drives requests as legal tiles would
 send them, from a shadow of the queue that it keeps itself. It keeps a shadow
 count of the readers that the home has granted or taken from ACTIVE and not
-seen released. The properties below are added to the existing ones, as
-immediate assertions in ``qlock_formal.sv`` and as concurrent SVA in
-``cmg_qlock_home_props``. ``entry_before`` is the lock's entry as the decide
-stage sees it, ``entry_after`` the entry it writes and ``way_*`` the fields
-of each way of the set. The depth is first set
-to qlock_home's 6 and is raised only if the induction does not close.
+seen released, and its own counts of the waiting group's members that have not
+released (``shadow_waiting``), of the closures whose ACTIVE(k, W) the decide
+stage has not yet taken (``shadow_closures``) and of the size k of the oldest
+of them (``shadow_oldest_k``, 0 when no closure is counted). ``rel_shared``
+marks a REL(R) in the decide stage. The properties below are added to the
+existing ones, as immediate assertions in ``qlock_formal.sv`` and as
+concurrent SVA in ``cmg_qlock_home_props``. ``entry_before`` is the lock's
+entry as the decide stage sees it, ``entry_after`` the entry it writes and
+``way_*`` the fields of each way of the set. The depth is first set to
+qlock_home's 6 and is raised only if the induction does not close.
 
 .. code-block:: systemverilog
 
@@ -1236,12 +1282,23 @@ to qlock_home's 6 and is raised only if the induction does not close.
            (!entry_before.drain_valid &&
             !(entry_before.tail_valid && !entry_before.tail_shared)));
    assert (!(home_grant && grant_shared) || grant_poison == entry_before.poisoned);
-   assert (!(way_valid && way_known_active && !way_drain_valid && way_group_size != '0));
+   assert (!(way_valid && way_known_active && !way_drain_valid && way_leader_valid));
 
    // count and eviction
    assert (!entry_after.known_active || entry_after.count == shadow_count);
    assert (!evict || (!victim.tail_valid && victim.count == '0 && !victim.known_active &&
-                      !victim.drain_valid && victim.group_size == '0));
+                      !victim.drain_valid && !victim.leader_valid && victim.closures == '0));
+
+   // waiting group and closures
+   assert (entry_after.closures == shadow_closures);
+   assert (!entry_after.leader_valid || entry_after.group_size == shadow_waiting);
+   assert (!(entry_after.leader_valid && !entry_after.known_active &&
+             entry_after.closures == '0) || entry_after.count == '0);
+   assert ($signed(entry_after.count) >= -shadow_oldest_k);
+   assert (!(rel_shared && !entry_before.known_active && entry_before.closures == '0 &&
+             entry_before.leader_valid) ||
+           (entry_after.group_size == entry_before.group_size - 1 &&
+            entry_after.count == entry_before.count));
 
    assert property (@(posedge clk_i) disable iff (!rst_ni)
      home_grant && !grant_shared |-> entry_after.count == '0 && !entry_after.known_active);
@@ -1253,7 +1310,10 @@ The existing property that a REL never produces a GRANT or a FWD becomes two:
 a writer's REL produces neither, and a reader's REL or an ACTIVE produces at
 most a GRANT to the recorded drain writer. A cover run, qlock_home_cover,
 reaches rule 2 with a reader at TAIL, rule 4 closing a group with a reader at
-TAIL, a drain grant and c below zero.
+TAIL, a drain grant, c below zero, a REL(R) that lowers the group size, an
+ACTIVE(open) taken with a group size of 0, two closures counted at once and
+a REL(R) that lowers c while a closure is counted and a leader is
+recorded.
 
 New cover points
 ----------------
@@ -1269,10 +1329,13 @@ bind modules.
      - bind module
      - names
    * - every home rule by mode, rule 2 and rule 4 with two outputs in one
-       cycle, an ACTIVE(open) ignored, c below zero, a home grant into a group
-       not yet known active (``cov_home_rw_grant_open_group``), a drain
-       grant, a poisoned entry kept after its last reader, a REL(R) that sets
-       the poison flag
+       cycle, an ACTIVE(open) ignored, an ACTIVE(open) taken with group size
+       0, a REL(R) that lowers the group size, a REL(R) that lowers c while a
+       closure is counted, the same with a leader also recorded
+       (``cov_home_rw_rel_closed_under_leader``), two closures counted at
+       once, c below zero, a home grant into a group not yet known active
+       (``cov_home_rw_grant_open_group``), a drain grant, a poisoned entry
+       kept after its last reader, a REL(R) that sets the poison flag
      - cmg_cover_qlock_home
      - ``cov_home_rw_*``, ``cg_home_rw_rule``
    * - a non-idle poisoned way kept from eviction for each cause, each new

@@ -18,11 +18,14 @@ const
   NO_BYPASS_DRAIN: false;
   NO_BYPASS_SIZE: false;
   NO_BYPASS_LEADER: false;
+  NO_BYPASS_LEADER_VALID: false;
+  NO_BYPASS_CLOSURES: false;
   EVICT_EMPTY_TAIL: false;
   SINGLE_PUSH: false;
 
   FULL_BYPASS: !NO_BYPASS_MODE & !NO_BYPASS_COUNT & !NO_BYPASS_ACTIVE & !NO_BYPASS_DRAIN &
-               !NO_BYPASS_SIZE & !NO_BYPASS_LEADER;
+               !NO_BYPASS_SIZE & !NO_BYPASS_LEADER & !NO_BYPASS_LEADER_VALID &
+               !NO_BYPASS_CLOSURES;
 
 type
   set_t: 0 .. SET_COUNT - 1;
@@ -75,8 +78,10 @@ type
     known_active: boolean;
     drain_valid: boolean;
     drain: requester_t;
+    leader_valid: boolean;
     group_size: size_t;
     leader: requester_t;
+    closures: size_t;
   end;
 
   row_t: array [way_t] of entry_t;
@@ -170,7 +175,8 @@ end;
 
 function idle(e: entry_t): boolean;
 begin
-  return e.valid & !e.tail_valid & e.c = 0 & !e.known_active & !e.drain_valid & e.group_size = 0;
+  return e.valid & !e.tail_valid & e.c = 0 & !e.known_active & !e.drain_valid & !e.leader_valid &
+         e.closures = 0;
 end;
 
 procedure tidy(var e: entry_t);
@@ -183,7 +189,7 @@ begin
     if !e.drain_valid then
       undefine e.drain;
     end;
-    if e.group_size = 0 then
+    if !e.leader_valid then
       undefine e.leader;
     end;
   else
@@ -262,7 +268,7 @@ begin
       send_grant(answer, e.drain, e.poisoned, false);
       e.poisoned := false;
       e.drain_valid := false;
-    elsif !e.tail_valid & e.group_size = 0 & !e.poisoned then
+    elsif !e.tail_valid & !e.leader_valid & e.closures = 0 & !e.poisoned then
       e.valid := false;
     end;
   end;
@@ -284,7 +290,9 @@ begin
     e.c := 0;
   end;
   e.drain_valid := false;
+  e.leader_valid := false;
   e.group_size := 0;
+  e.closures := 0;
   tidy(e);
   send_grant(answer, r.src, false, evicted);
 end;
@@ -295,12 +303,14 @@ begin
   if r.mode = EXCLUSIVE then
     if e.tail_valid & e.tail_mode = EXCLUSIVE then
       send_fwd(answer, e.tail, r.src, EXCLUSIVE, false);
-    elsif e.group_size > 0 then
+    elsif e.leader_valid then
       if e.tail_valid then
         send_fwd(answer, e.tail, r.src, EXCLUSIVE, false);
       end;
       send_count(answer, e.leader, r.src, e.group_size);
+      e.leader_valid := false;
       e.group_size := 0;
+      e.closures := e.closures + 1;
     elsif e.known_active & !e.drain_valid then
       if e.tail_valid then
         send_fwd(answer, e.tail, r.src, EXCLUSIVE, true);
@@ -316,9 +326,10 @@ begin
   else
     if e.tail_valid & e.tail_mode = EXCLUSIVE then
       send_fwd(answer, e.tail, r.src, SHARED, false);
+      e.leader_valid := true;
       e.group_size := 1;
       e.leader := e.tail;
-    elsif e.group_size > 0 then
+    elsif e.leader_valid then
       if e.tail_valid then
         send_fwd(answer, e.tail, r.src, SHARED, false);
       else
@@ -359,7 +370,13 @@ begin
       end;
     end;
   else
-    e.c := e.c - 1;
+    -- The protocol never sends a REL(R) to a waiting group of size 0. Such a
+    -- REL lowers c, so the size cannot wrap.
+    if !e.known_active & e.leader_valid & e.closures = 0 & e.group_size > 0 then
+      e.group_size := e.group_size - 1;
+    else
+      e.c := e.c - 1;
+    end;
     if !e.known_active then
       e.poisoned := r.poison;
     end;
@@ -376,8 +393,9 @@ end;
 procedure activate(var e: entry_t; r: request_t; var answer: answer_t);
 begin
   if r.open then
-    if e.group_size > 0 & e.leader = r.src then
+    if e.leader_valid & e.leader = r.src then
       e.c := e.c + e.group_size;
+      e.leader_valid := false;
       e.group_size := 0;
       e.known_active := true;
       e.poisoned := r.poison;
@@ -385,6 +403,9 @@ begin
       settle(e, answer);
     end;
   else
+    if e.closures > 0 then
+      e.closures := e.closures - 1;
+    end;
     e.c := e.c + r.size;
     e.known_active := true;
     e.drain_valid := true;
@@ -539,7 +560,8 @@ function exclusive_only(row: row_t): boolean;
 begin
   return forall w: way_t do
     row[w].valid ->
-      (row[w].c = 0 & !row[w].known_active & !row[w].drain_valid & row[w].group_size = 0 &
+      (row[w].c = 0 & !row[w].known_active & !row[w].drain_valid & !row[w].leader_valid &
+       row[w].closures = 0 &
        (row[w].tail_valid -> row[w].tail_mode = EXCLUSIVE) &
        (!row[w].tail_valid -> row[w].poisoned))
   end;
@@ -643,6 +665,12 @@ begin
   end;
   if NO_BYPASS_LEADER then
     entry.leader := stale.leader;
+  end;
+  if NO_BYPASS_LEADER_VALID then
+    entry.leader_valid := stale.leader_valid;
+  end;
+  if NO_BYPASS_CLOSURES then
+    entry.closures := stale.closures;
   end;
 end;
 
@@ -759,23 +787,30 @@ begin
       answer[0].kind = GRANT & answer[1].kind = FWD & answer[1].link_only;
     cover "reader opens a waiting group"
       request.kind = ACQ & answer[0].kind = FWD & answer[0].succ_mode = SHARED &
-      (exists w: way_t do view[w].valid & view[w].lock = request.lock & view[w].group_size = 1 end);
+      (exists w: way_t do before[w].valid & before[w].lock = request.lock & !before[w].leader_valid end) &
+      (exists w: way_t do view[w].valid & view[w].lock = request.lock & view[w].leader_valid end);
     cover "reader joins a waiting group by FWD"
       request.kind = ACQ & request.mode = SHARED & answer[0].kind = FWD &
-      (exists w: way_t do before[w].valid & before[w].lock = request.lock & before[w].group_size > 0 end);
+      (exists w: way_t do before[w].valid & before[w].lock = request.lock & before[w].leader_valid end);
     cover "reader granted by the home before its group is known active"
       request.kind = ACQ & request.mode = SHARED & answer[0].kind = GRANT &
-      (exists w: way_t do before[w].valid & before[w].lock = request.lock & before[w].group_size > 0 end);
+      (exists w: way_t do before[w].valid & before[w].lock = request.lock & before[w].leader_valid end);
     cover "writer becomes the drain writer behind the known-active group"
       request.kind = ACQ & request.mode = EXCLUSIVE &
       (exists w: way_t do before[w].valid & before[w].lock = request.lock &
-         before[w].known_active & !before[w].drain_valid & before[w].group_size = 0 end);
+         before[w].known_active & !before[w].drain_valid & !before[w].leader_valid end);
     cover "writer closes a waiting group with FWD and COUNT"
       answer[0].kind = FWD & answer[1].kind = COUNT;
     cover "writer closes a waiting group with empty TAIL"
       answer[0].kind = COUNT;
     cover "reader count below zero"
       exists w: way_t do view[w].valid & view[w].c < 0 end;
+    cover "reader release lowers the waiting group size"
+      request.kind = REL & request.mode = SHARED &
+      (exists w: way_t do before[w].valid & before[w].lock = request.lock & !before[w].known_active &
+         before[w].leader_valid & before[w].group_size > 0 end);
+    cover "leader recorded with group size 0"
+      exists w: way_t do view[w].valid & view[w].leader_valid & view[w].group_size = 0 end;
     cover "poison taken from a reader release"
       request.kind = REL & request.mode = SHARED & request.poison &
       (exists w: way_t do before[w].valid & before[w].lock = request.lock & !before[w].known_active end);
@@ -784,9 +819,16 @@ begin
     cover "reader release without answer"
       request.kind = REL & request.mode = SHARED & hit & answer[0].kind = NONE;
     cover "ACTIVE(open) answered" answer[0].kind = ACTIVE_ACK;
+    cover "ACTIVE(open) answered for a group of size 0"
+      answer[0].kind = ACTIVE_ACK &
+      (exists w: way_t do before[w].valid & before[w].lock = request.lock & before[w].leader_valid &
+         before[w].group_size = 0 end);
     cover "ACTIVE(open) from a writer that is not the leader ignored"
       request.kind = ACTIVE & request.open & hit & answer[0].kind = NONE;
     cover "ACTIVE(k, W) taken" request.kind = ACTIVE & !request.open & hit;
+    cover "ACTIVE(k, W) takes a closure away"
+      request.kind = ACTIVE & !request.open &
+      (exists w: way_t do before[w].valid & before[w].lock = request.lock & before[w].closures > 0 end);
     cover "drain writer granted on a reader release"
       request.kind = REL & request.mode = SHARED & answer[0].kind = GRANT;
     cover "drain writer granted on ACTIVE"

@@ -99,7 +99,9 @@ type
     drain_valid: boolean;
     drain_tile: tile_t;
     drain_tag: next_t;
+    leader_valid: boolean;
     group_size: group_size_t;
+    closures: 0 .. TILE_COUNT * NEXT_COUNT;
     leader_tile: tile_t;
     leader_tag: next_t;
   end;
@@ -564,7 +566,7 @@ end;
 function idle(w: way_t): boolean;
 begin
   return !table[w].tail_valid & table[w].readers = 0 & !table[w].known_active &
-         !table[w].drain_valid & table[w].group_size = 0;
+         !table[w].drain_valid & !table[w].leader_valid & table[w].closures = 0;
 end;
 
 procedure home_rsp(kind: msg_kind_t; t: tile_t; n: next_t; l: lock_t; poison: boolean);
@@ -625,6 +627,7 @@ end;
 
 procedure clear_leader(w: way_t);
 begin
+  table[w].leader_valid := false;
   table[w].group_size := 0;
   undefine table[w].leader_tile;
   undefine table[w].leader_tag;
@@ -658,6 +661,7 @@ begin
   end;
   clear_drain(w);
   clear_leader(w);
+  table[w].closures := 0;
   accept(l, t, n);
   home_rsp(GRANT, t, n, l, false);
 end;
@@ -673,7 +677,8 @@ begin
       table[w].known_active := false;
       clear_drain(w);
     elsif table[w].known_active then
-      assert !table[w].tail_valid & table[w].group_size = 0 "group drained with a queue behind it";
+      assert !table[w].tail_valid & !table[w].leader_valid & table[w].closures = 0
+        "group drained with a queue behind it";
       table[w].known_active := false;
       if table[w].poisoned then
         cover "poisoned entry kept after its last reader" true;
@@ -687,16 +692,18 @@ end;
 procedure home_acq_writer(w: way_t; m: msg_t);
 begin
   if table[w].tail_valid & table[w].tail_mode = WRITER then
-    assert table[w].group_size = 0 "waiting group behind a writer TAIL";
+    assert !table[w].leader_valid "waiting group behind a writer TAIL";
     home_fwd(w, m.src, m.tag, WRITER, false);
-  elsif table[w].group_size > 0 then
+  elsif table[w].leader_valid then
     cover "writer closes a waiting group" true;
     cover "writer closes a waiting group with TAIL empty" !table[w].tail_valid;
+    cover "writer closes a waiting group of size 0" table[w].group_size = 0;
     if table[w].tail_valid then
       home_fwd(w, m.src, m.tag, WRITER, false);
     end;
     home_count(w, m.src, m.tag);
     clear_leader(w);
+    table[w].closures := table[w].closures + 1;
     if EARLY_DRAIN_GRANT & !table[w].known_active & !table[w].drain_valid then
       table[w].drain_valid := true;
       table[w].drain_tile := m.src;
@@ -726,13 +733,15 @@ end;
 procedure home_acq_reader(w: way_t; m: msg_t);
 begin
   if table[w].tail_valid & table[w].tail_mode = WRITER then
-    assert table[w].group_size = 0 "waiting group behind a writer TAIL";
+    assert !table[w].leader_valid "waiting group behind a writer TAIL";
     cover "reader opens a waiting group" true;
     home_fwd(w, m.src, m.tag, READER, false);
+    table[w].leader_valid := true;
     table[w].group_size := 1;
     table[w].leader_tile := table[w].tail_tile;
     table[w].leader_tag := table[w].tail_tag;
-  elsif table[w].group_size > 0 then
+  elsif table[w].leader_valid then
+    cover "reader joins a waiting group of size 0" table[w].group_size = 0;
     if table[w].tail_valid then
       cover "reader joins a waiting group" true;
       home_fwd(w, m.src, m.tag, READER, false);
@@ -814,7 +823,7 @@ begin
     if table[w].tail_valid & table[w].tail_tile = m.src & table[w].tail_tag = m.tag then
       assert table[w].tail_mode = WRITER "REL mode differs from TAIL";
       assert table[w].readers = 0 & !table[w].known_active & !table[w].drain_valid &
-             table[w].group_size = 0 "writer TAIL releases with a reader group recorded";
+             !table[w].leader_valid "writer TAIL releases with a reader group recorded";
       if m.poison then
         clear_tail(w);
         table[w].poisoned := true;
@@ -835,11 +844,26 @@ end;
 
 procedure home_rel_reader(m: msg_t);
 var w: way_t;
+    waiting: boolean;
 begin
   assert hit(m.lock) "reader REL for an absent lock";
   w := way_of(m.lock);
-  table[w].readers := table[w].readers - 1;
-  cover "reader count below zero" table[w].readers < 0;
+
+  -- A closed group still waiting for its ACTIVE(k, W) can release while a newer
+  -- group waits behind its drain writer. Its RELs must lower c, so the size is
+  -- lowered only with no closure counted.
+  waiting := !table[w].known_active & table[w].leader_valid;
+  cover "closed group releases with a newer group waiting" waiting & table[w].closures > 0;
+  if waiting & table[w].closures = 0 then
+    assert table[w].group_size > 0 "waiting group size below zero";
+    cover "reader REL lowers the waiting group size" true;
+    table[w].group_size := table[w].group_size - 1;
+    cover "waiting group recorded with size 0" table[w].group_size = 0;
+  else
+    table[w].readers := table[w].readers - 1;
+    cover "reader count below zero" table[w].readers < 0;
+  end;
+
   if !table[w].known_active then
     table[w].poisoned := m.poison;
   end;
@@ -863,6 +887,8 @@ begin
   if !m.open then
     cover "ACTIVE(k, W) taken" true;
     assert !table[w].known_active & !table[w].drain_valid "ACTIVE(k, W) while a group is known active";
+    assert table[w].closures > 0 "ACTIVE(k, W) with no group closed";
+    table[w].closures := table[w].closures - 1;
     table[w].readers := table[w].readers + m.size;
     table[w].known_active := true;
     table[w].drain_valid := true;
@@ -870,8 +896,9 @@ begin
     table[w].drain_tag := m.drain_tag;
     table[w].poisoned := m.poison;
     settle(w);
-  elsif table[w].group_size > 0 & table[w].leader_tile = m.src & table[w].leader_tag = m.tag then
+  elsif table[w].leader_valid & table[w].leader_tile = m.src & table[w].leader_tag = m.tag then
     cover "ACTIVE(open) taken" true;
+    cover "ACTIVE(open) taken for a group of size 0" table[w].group_size = 0;
     assert !table[w].known_active "ACTIVE(open) while a group is known active";
     table[w].readers := table[w].readers + table[w].group_size;
     table[w].known_active := true;
@@ -980,12 +1007,27 @@ begin
   return count;
 end;
 
+function reader_rels_in_flight(l: lock_t): 0 .. 32;
+var count: 0 .. 32;
+begin
+  count := 0;
+  for t: tile_t do
+    for i: 0 .. REQ_DEPTH - 1 do
+      if i < req_chan[t].count & req_chan[t].slot[i].kind = REL &
+         req_chan[t].slot[i].mode = READER & req_chan[t].slot[i].lock = l then
+        count := count + 1;
+      end;
+    end;
+  end;
+  return count;
+end;
+
 -- unreleased readers ahead of the first unreleased writer, plus reader RELs in flight
 function live_readers(l: lock_t): 0 .. 32;
 var count: 0 .. 32;
     ahead: boolean;
 begin
-  count := 0;
+  count := reader_rels_in_flight(l);
   ahead := true;
   for i: 0 .. ORDER_DEPTH - 1 do
     if ahead & i < order[l].count then
@@ -996,10 +1038,71 @@ begin
       end;
     end;
   end;
+  return count;
+end;
+
+-- unreleased readers behind the last unreleased writer
+function waiting_members(l: lock_t): 0 .. ORDER_DEPTH;
+var count: 0 .. ORDER_DEPTH;
+begin
+  count := 0;
+  for i: 0 .. ORDER_DEPTH - 1 do
+    if i < order[l].count then
+      if record_mode(l, i) = READER then
+        count := count + 1;
+      else
+        count := 0;
+      end;
+    end;
+  end;
+  return count;
+end;
+
+function reader_rel_from(t: tile_t; n: next_t; l: lock_t): boolean;
+begin
+  return exists i: 0 .. REQ_DEPTH - 1 do
+    i < req_chan[t].count & req_chan[t].slot[i].kind = REL & req_chan[t].slot[i].tag = n &
+    req_chan[t].slot[i].mode = READER & req_chan[t].slot[i].lock = l
+  end;
+end;
+
+-- a register reused for the lock queues its ACQ behind its own REL, so it is
+-- never counted twice by the home
+function busy_registers(l: lock_t): 0 .. TILE_COUNT * NEXT_COUNT;
+var count: 0 .. TILE_COUNT * NEXT_COUNT;
+begin
+  count := 0;
   for t: tile_t do
+    for n: next_t do
+      if (next_reg[t][n].state != FREE & next_reg[t][n].state != BACKOFF &
+          next_reg[t][n].lock = l) | reader_rel_from(t, n, l) then
+        count := count + 1;
+      end;
+    end;
+  end;
+  return count;
+end;
+
+-- COUNTs in flight or parked, and ACTIVE(k, W) in flight
+function closed_groups(l: lock_t): 0 .. 32;
+var count: 0 .. 32;
+begin
+  count := 0;
+  for t: tile_t do
+    for i: 0 .. FWD_DEPTH - 1 do
+      if i < fwd_chan[t].count & fwd_chan[t].slot[i].kind = COUNT & fwd_chan[t].slot[i].lock = l then
+        count := count + 1;
+      end;
+    end;
     for i: 0 .. REQ_DEPTH - 1 do
-      if i < req_chan[t].count & req_chan[t].slot[i].kind = REL &
-         req_chan[t].slot[i].mode = READER & req_chan[t].slot[i].lock = l then
+      if i < req_chan[t].count & req_chan[t].slot[i].kind = ACTIVE &
+         !req_chan[t].slot[i].open & req_chan[t].slot[i].lock = l then
+        count := count + 1;
+      end;
+    end;
+    for n: next_t do
+      if next_reg[t][n].state != FREE & next_reg[t][n].state != BACKOFF &
+         next_reg[t][n].lock = l & next_reg[t][n].mode = WRITER & next_reg[t][n].count_valid then
         count := count + 1;
       end;
     end;
@@ -1283,6 +1386,35 @@ invariant "reader count matches the active group"
     (hit(l) & !table[way_of(l)].known_active) -> table[way_of(l)].readers <= 0
   end;
 
+-- while the group waits, every reader REL in flight is one of its members
+invariant "group size counts the waiting members"
+  forall l: lock_t do
+    (hit(l) & table[way_of(l)].leader_valid & !table[way_of(l)].known_active &
+     table[way_of(l)].closures = 0)
+      -> table[way_of(l)].group_size = waiting_members(l) + reader_rels_in_flight(l)
+  end &
+  forall l: lock_t do
+    (hit(l) & table[way_of(l)].leader_valid &
+     (table[way_of(l)].known_active | table[way_of(l)].closures > 0))
+      -> table[way_of(l)].group_size = waiting_members(l)
+  end &
+  forall l: lock_t do
+    (hit(l) & table[way_of(l)].leader_valid & !table[way_of(l)].known_active &
+     table[way_of(l)].closures = 0)
+      -> table[way_of(l)].readers = 0
+  end;
+
+invariant "closure count matches the closed groups in flight"
+  forall l: lock_t do
+    hit(l) -> table[way_of(l)].closures = closed_groups(l)
+  end;
+
+invariant "group size within the busy registers"
+  forall l: lock_t do
+    (hit(l) & table[way_of(l)].leader_valid)
+      -> table[way_of(l)].group_size < busy_registers(l)
+  end;
+
 invariant "TAIL names a live register"
   forall w: way_t do
     (table[w].valid & table[w].tail_valid) ->
@@ -1294,7 +1426,7 @@ invariant "TAIL names a live register"
 
 invariant "leader and drain writer are live writers"
   forall w: way_t do
-    (table[w].valid & table[w].group_size > 0) ->
+    (table[w].valid & table[w].leader_valid) ->
     (next_reg[table[w].leader_tile][table[w].leader_tag].state != FREE &
      next_reg[table[w].leader_tile][table[w].leader_tag].state != BACKOFF &
      next_reg[table[w].leader_tile][table[w].leader_tag].lock = table[w].lock &

@@ -14,19 +14,19 @@ The generated C is compiled with `cc -O2 -mcx16` and the checker runs on 2 threa
 
 ## Results
 
-Measured with `make -C dv/murphi all reference` and then `make -C dv/murphi -j2 faults msg-faults` on the shared build machine, while other jobs kept its load near 15 on 8 cores. The first command took 10 min 37 s with the message-model verifiers already compiled, and the second 7 min 43 s. Generating and compiling one verifier takes 1 to 2 min under that load.
+Measured with `make -C dv/murphi all reference` and then `make -C dv/murphi -j2 faults msg-faults` on the shared build machine, while other jobs kept its load between 3 and 9 on 8 cores. The first command took 14 min 56 s and the second 12 min 17 s, each generating and compiling every verifier it runs. Generating and compiling one verifier takes 1 to 2 min under that load.
 
 | target | model | states | rules fired | check time |
 |---|---|---|---|---|
-| `qlock_msg` | reader-writer, 3 tiles, 2 locks | 385,168 | 1,769,546 | 119 s |
-| `qlock_msg_4tile` | reader-writer, 4 tiles, 1 lock | 243,637 | 1,412,458 | 143 s |
-| `qlock_msg_excl` | exclusive only, release 1.0 bounds | 558,173 | 2,696,374 | 176 s |
-| `qlock_home_pipe` | home pipeline | 943,126 | 5,134,952 | 123 s |
-| `reference` | message model, reference rule | fails after 7 steps | | 3 s |
-| `faults` | home pipeline, each of 11 switches | fails within 9 cycles | | under 12 s each |
-| `msg-fault-EVICT_BUSY_ENTRY` | message model | fails after 12 steps | | 61 s |
-| `msg-fault-READER_REL_NO_POISON` | message model | fails after 13 steps | | 68 s |
-| `msg-fault-READER_GRANTS_WRITER` | message model | fails after 11 steps | | 26 s |
+| `qlock_msg` | reader-writer, 3 tiles, 2 locks | 385,051 | 1,768,623 | 114 s |
+| `qlock_msg_4tile` | reader-writer, 4 tiles, 1 lock | 243,405 | 1,408,236 | 121 s |
+| `qlock_msg_excl` | exclusive only, release 1.0 bounds | 558,173 | 2,696,374 | 149 s |
+| `qlock_home_pipe` | home pipeline | 945,655 | 5,141,414 | 116 s |
+| `reference` | message model, reference rule | fails after 7 steps | | 2 s |
+| `faults` | home pipeline, each of 13 switches | fails within 10 cycles | | under 15 s each |
+| `msg-fault-EVICT_BUSY_ENTRY` | message model | fails after 12 steps | | 40 s |
+| `msg-fault-READER_REL_NO_POISON` | message model | fails after 13 steps | | 51 s |
+| `msg-fault-READER_GRANTS_WRITER` | message model | fails after 11 steps | | 27 s |
 | `msg-fault-EARLY_DRAIN_GRANT` | message model | fails after 6 steps | | 1 s |
 
 State counts are the same in every run. Check times depend on the load of the machine, and the final liveness pass takes 40 to 60 percent of each message-model check. Release 1.0's model explored 558,231 states at the same bounds as `qlock_msg_excl`. The difference comes from the heuristic symmetry reduction, which does not always find one canonical form. With exhaustive symmetry reduction and the liveness property removed, development runs of release 1.0's model and of the exclusive-only configuration explored the same number of states and fired the same number of rules.
@@ -49,7 +49,7 @@ The exclusive-only configuration runs release 1.0's traffic at release 1.0's bou
 |---|---|
 | tiles | symmetric (scalarset) |
 | locks | in the one set of a one-way table, so with 2 locks the second is NACKed while the first has an entry that is not idle |
-| home | one, serial, with release 1.0's rules for a writer's ACQ and REL and rules 1 to 7 with the idle-entry rule of the Camiguin-SYNC architecture, section Reader-writer queue locks |
+| home | one, serial, with release 1.0's rules for a writer's ACQ and REL and rules 1 to 7 with the idle-entry rule of the Camiguin-SYNC architecture, section Reader-writer queue locks, and with the closure count and leader valid bit of reader-writer decision 24 |
 | network | one FIFO per (class, source, destination): request tile to home (ACQ, REL, ACTIVE), forward home to tile (FWD, COUNT), response home to tile (GRANT, REL_DONE, NACK, ACTIVE_ACK) and tile to tile (GRANT). Any interleaving across classes and pairs is allowed |
 | software | LOCK_ACQ in either mode into any FREE register with the DUP_LOCK refusal in any mode, LOCK_REL while HELD, and for a writer also with clear-poison |
 | NACK backoff | a BACKOFF register may resend its ACQ at any later step |
@@ -69,9 +69,12 @@ Messages carry the lock as a check field (the hardware sends it only in ACQ, REL
 | group FIFO order | the model records every accepted ACQ per lock, in acceptance order, until its register releases. A GRANT taken by a writer must name the oldest record, and a GRANT taken by a reader may have only reader records ahead of it |
 | exactly one token per lock | invariant: the exclusive token of each lock is in exactly one place. It is held by a HELD writer, a RELEASING writer whose REL has not been accepted or a GRANT to a writer in flight, by a reader group (known active at the home, announced by an ACTIVE(k, W) in flight or by an ACTIVE(open) in flight that will be answered, or owed by a COUNT in flight to an ACTIVATING register), or by an absent or idle entry |
 | reader count | invariant: while the group is known active, c equals the readers of the group that have not released plus the reader RELs in flight. While no group is known active c is 0 or negative, and with no entry or an idle one no such reader exists |
+| waiting group size | invariant: while a leader is recorded, the group size equals the readers behind the last writer in acceptance order that have not released. With known-active clear and no closure counted it also includes the reader RELs in flight, which all come from the waiting group, and c is 0 |
+| group size bound | invariant: the group size is smaller than the number of NEXT registers that are busy on the lock or have a reader REL for it in flight (the leader is one of them). A register reused for the lock sends its ACQ behind its own REL, so the size never exceeds tiles times NEXT registers |
+| closure count | invariant: the closure count equals the COUNTs of the lock in flight or parked plus its ACTIVE(k, W) in flight |
 | poison mark | a per-lock mark is set by a poison-policy recovery release of a writer, cleared by a clear-poison release and by eviction. Every GRANT taken, in either mode, must carry the mark, and an idle kept entry must hold it |
-| TAIL, leader and drain writer | invariants: a valid TAIL names a busy register of its lock in the TAIL's mode, a waiting group's leader names a busy writer of its lock, and a drain writer names a writer of its lock that is still WAITING or ABANDONED |
-| unexpected messages | every message a register state does not accept stops the run, as do a second FWD or COUNT to one register, an ACTIVE(k, W) while a group is known active, a reader's REL for an absent lock, an ACQ that finds an entry in no state the rules name, and a channel overflow (4 requests per tile, 3 forwards per tile, 2 responses per channel). No channel bound was exceeded |
+| TAIL, leader and drain writer | invariants: a valid TAIL names a busy register of its lock in the TAIL's mode, a recorded leader names a busy writer of its lock, and a drain writer names a writer of its lock that is still WAITING or ABANDONED |
+| unexpected messages | every message a register state does not accept stops the run, as do a second FWD or COUNT to one register, an ACTIVE(k, W) while a group is known active or with no closure counted, a reader's REL that would take the group size below 0, a reader's REL for an absent lock, an ACQ that finds an entry in no state the rules name, and a channel overflow (4 requests per tile, 3 forwards per tile, 2 responses per channel). No channel bound was exceeded |
 | deadlock freedom | stuck-mode deadlock detection, with one idle rule enabled only when every register is FREE and every channel is empty |
 | progress | liveness: from every reachable state a state with all registers FREE and all channels empty can be reached, and in such a state every entry is absent or idle and no accepted ACQ is left |
 
@@ -80,7 +83,7 @@ A lost or duplicated GRANT, ACTIVE, COUNT or ACTIVE_ACK breaks the token or the 
 Cover points, each of which must be reached in the configurations that can reach it:
 
 - release 1.0: FWD ahead of GRANT, FWD overtaking REL, FWD to an ABANDONED register, GRANT passed on by an ABANDONED register under each policy, NACK freeing an ABANDONED register, NACK and resend after backoff, register reuse while its REL is in flight, REL dropped because TAIL is another register, REL dropped because the lock has no entry, kept poisoned entry granted, kept poisoned entry evicted, clear-poison release, and tile reset in HELD (each policy), BACKOFF, RELEASING and ABANDONED. A reset in WAITING is reached on the path to every ABANDONED cover.
-- home rules: a reader joining the known-active group, opening a waiting group, joining a waiting group and granted by the home into a group not yet known active, a writer queued behind the known-active group and closing a waiting group (also with TAIL empty), ACTIVE(k, W) and ACTIVE(open) taken, ACTIVE(open) from a former leader ignored, the drain writer granted, c below zero, a reader REL with a FWD in flight, a poisoned entry kept after its last reader, a kept poisoned entry granted to a reader, and a poisoned entry of a reader group kept from eviction.
+- home rules: a reader joining the known-active group, opening a waiting group, joining a waiting group and granted by the home into a group not yet known active, a writer queued behind the known-active group and closing a waiting group (also with TAIL empty), ACTIVE(k, W) and ACTIVE(open) taken, ACTIVE(open) from a former leader ignored, the drain writer granted, c below zero, a reader REL with a FWD in flight, a reader REL lowering the waiting group size, a waiting group of size 0 that a reader joins, a writer closes or its ACTIVE(open) ends, a closed group releasing while a newer group waits (4-tile configuration only, because it needs 4 acquires), a poisoned entry kept after its last reader, a kept poisoned entry granted to a reader, and a poisoned entry of a reader group kept from eviction.
 - tile rules: a reader passing a GRANT on its own GRANT, on a FWD while HELD and on a FWD while RELEASING, a GRANT passed on by an ABANDONED reader, a link-only FWD and a FWD naming a writer at a reader, a RELEASING writer granting a reader, a COUNT parked in WAITING, HELD and ABANDONED, a parked COUNT sent on as ACTIVE(k, W), a COUNT answering ACTIVE(open), and tile reset in HELD as a reader and in ACTIVATING.
 
 ### Planted faults
@@ -108,7 +111,7 @@ With the token invariant removed, a development run of `READER_GRANTS_WRITER` st
 - PURGE and PURGE_DONE, and the port staying closed until PURGE_DONE. A reset tile may acquire again at once, which allows more behaviour than the hardware.
 - STAT messages, counters and the wait counter.
 - Window state, the STATUS shared bit, blocking WAIT reads and the clock-gate handshake.
-- In the 3-tile reader-writer configuration, more than 3 acquires in one run. Queues of four registers on one lock, such as a group closed by a second writer while an earlier group is still active, are reached only in the 4-tile configuration, which has one lock, so they are never combined with NACK, eviction or two busy registers on one tile. The 3-tile configuration with 4 acquires, and the 4-tile configuration with 2 NEXT registers per tile, each with only 1 reset, did not finish inside 300 s in development runs.
+- In the 3-tile reader-writer configuration, more than 3 acquires in one run. Queues of four registers on one lock, such as a group closed by a second writer while an earlier group is still active, or a group opened behind a writer whose closed group has not yet sent its ACTIVE(k, W), are reached only in the 4-tile configuration, which has one lock, so they are never combined with NACK, eviction or two busy registers on one tile. The 3-tile configuration with 4 acquires, and the 4-tile configuration with 2 NEXT registers per tile, each with only 1 reset, did not finish inside 300 s in development runs.
 - The design review's W1 sequence in full (a writer holding beside the reader after the eviction), which needs 5 acquires. The model reaches the same faulty eviction in a shorter form, with the group's ACTIVE(open) still in flight.
 - More than 2 resets in one run, more than 2 locks, tables with more than one way, and groups of more than 6 readers (c is modelled from -6 to 6).
 - Timing. NACK_BACKOFF is any delay, the lease timer is not modelled, and neither are the latency bounds of reader-writer queue locks.
@@ -130,7 +133,7 @@ The table is a one-read, one-write RAM that returns old data when a read meets a
 | item | modelled as |
 |---|---|
 | table | 2 sets of 2 ways. The main lock and two fill locks share set 0, so set 0 overflows, and the far lock is in set 1. The fill locks take the same requests and are symmetric (scalarset) |
-| entry | lock, TAIL (valid, requester, mode), poisoned, c, known-active, drain writer (valid, requester), waiting group size and leader. A group size of 0 means that no group waits, and idle fields are undefined |
+| entry | lock, TAIL (valid, requester, mode), poisoned, c, known-active, drain writer (valid, requester), leader (valid, requester), waiting group size and closure count. A group waits while its leader is valid, also with a size of 0, and idle fields are undefined |
 | requesters | 2 tiles, symmetric (scalarset), with one NEXT register each |
 | requests on the main lock | ACQ(W) and ACQ(R), REL(W) and REL(R) each with either poison flag, ACTIVE(open) and ACTIVE(1, W) each with either poison flag, where W is the other requester |
 | requests on the fill and far locks | ACQ(W) |
@@ -148,7 +151,7 @@ The table is a one-read, one-write RAM that returns old data when a read meets a
 | REL(R) | 0 | 2 |
 | ACTIVE | 0 | 2 |
 
-The inputs are any sequence of these requests, not only those that the protocol sends, so an entry can reach states that the protocol never reaches (a REL(R) from a writer that is TAIL, for example). The decision handles such states by taking the first matching case in a fixed order, which is listed with the decisions for the specification. The protocol properties of reader-writer locks are checked by the message model. This model checks that the pipeline makes the same decisions as a serial home.
+The inputs are any sequence of these requests, not only those that the protocol sends, so an entry can reach states that the protocol never reaches (a REL(R) from a writer that is TAIL, for example). The decision handles such states by taking the first matching case in a fixed order, which is listed with the decisions for the specification. Two inputs of this kind meet the counters of decision 24. A REL(R) that finds a leader with a group size of 0 lowers c, so the size cannot wrap, and an ACTIVE(k, W) with no closure counted leaves the count at 0. The protocol properties of reader-writer locks are checked by the message model. This model checks that the pipeline makes the same decisions as a serial home.
 
 Read data that a complete merge will replace is undefined in the clean run to keep the state count down. The field fault switches read that data, so it is kept when one of them is set.
 
@@ -169,8 +172,8 @@ Cover points, each of which must be reached:
 
 - release 1.0 cases: each merge, FWD, NACK, dropped REL(W), kept poisoned entry granted, kept poisoned entry evicted, a request waiting for the sweep, the input held by the outputs, three exclusive requests in flight, and an exclusive request compared with the release 1.0 decision
 - acquires: a shared acquire of a free lock, a reader joining the known-active group with a link-only FWD, a reader opening a waiting group, a reader joining a waiting group by FWD, a reader granted by the home before its group is known active, a writer becoming the drain writer, a writer closing a waiting group with FWD and COUNT, and with an empty TAIL
-- releases: c below zero, the poisoned flag taken from a reader release, a reader release answered by REL_DONE and one without answer, the drain writer granted on a reader release, a group ending that frees the entry, a group ending that leaves an idle poisoned entry, and a busy poisoned entry with an empty TAIL kept from eviction (the ACQ is NACKed)
-- ACTIVE: ACTIVE(open) answered, ACTIVE(open) from a writer that is not the leader ignored, ACTIVE(k, W) taken, and the drain writer granted on ACTIVE
+- releases: c below zero, a reader release lowering the waiting group size, a leader recorded with group size 0, the poisoned flag taken from a reader release, a reader release answered by REL_DONE and one without answer, the drain writer granted on a reader release, a group ending that frees the entry, a group ending that leaves an idle poisoned entry, and a busy poisoned entry with an empty TAIL kept from eviction (the ACQ is NACKed)
+- ACTIVE: ACTIVE(open) answered, also for a group of size 0, ACTIVE(open) from a writer that is not the leader ignored, ACTIVE(k, W) taken, ACTIVE(k, W) taking a closure away, and the drain writer granted on ACTIVE
 
 ### Fault switches
 
@@ -186,7 +189,9 @@ Each switch must make the run fail on one of the serial comparisons of stage 2 (
 | NO_BYPASS_ACTIVE | the merges leave out known-active |
 | NO_BYPASS_DRAIN | the merges leave out the drain writer (valid and requester) |
 | NO_BYPASS_SIZE | the merges leave out the waiting group size |
-| NO_BYPASS_LEADER | the merges leave out the leader |
+| NO_BYPASS_LEADER | the merges leave out the leader requester |
+| NO_BYPASS_LEADER_VALID | the merges leave out the leader valid bit |
+| NO_BYPASS_CLOSURES | the merges leave out the closure count |
 | EVICT_EMPTY_TAIL | stage 2 evicts by the release 1.0 rule, any entry with an empty TAIL |
 | SINGLE_PUSH | stage 2 pushes only the first of two messages |
 
@@ -198,7 +203,7 @@ A field switch leaves its field out only of an entry that the write updated in p
 - Way masks. A write carries the whole set, so a design that writes one way with a mask must merge per way.
 - The RTL's queue depths and its room flags registered one cycle early. The model checks room in the cycle of acceptance against 6 entries per queue.
 - Reader requests and ACTIVE on the fill and far locks, so two entries with reader state never share a set, and REL on those locks.
-- More than one NEXT register per tile, more than 4 requests in one run, and group sizes above 1 in ACTIVE(k, W).
+- More than one NEXT register per tile, more than 4 requests in one run, and group sizes above 1 in ACTIVE(k, W). A REL(R) while a closure is counted and a newer group waits needs 5 requests, so the pipeline never decides it. The message model reaches it in the 4-tile configuration.
 - The has_succ flag of REL, which no home rule reads.
 - Counters (including ACQ_SHARED and DRAIN_GRANT), error records for ErrPoisonEvicted, the STAT path and PURGE markers.
 
@@ -256,6 +261,12 @@ Order: ACQ 3 waits during the sweep and is accepted in the cycle in which the sw
 
 Test: start from random table contents (Verilator random reset values), and launch LOCK_ACQ on a lock whose set is among the last rows the sweep writes, in the first cycle after reset ends. Expected: no NACK, GRANT after the sweep ends, and INIT_STATUS bit 0 reads 1 before the GRANT arrives.
 
+### 9. A closed group's release counted against the next waiting group
+
+Run with an earlier form of reader-writer decision 24, without the closure count, in which every REL(R) that reached the home while known-active was clear and a leader was recorded lowered the group size. The 4-tile configuration failed. Order: T2 ACQ(W) A, T3 ACQ(W) A, T0 ACQ(R) A and T1 ACQ(R) A are launched, and T2 and T1 are reset while waiting. The home takes T2's ACQ (GRANT), T1's ACQ (opens a group with leader T2), T3's ACQ (closes it with a FWD to T1 naming T3 and COUNT(1, T3) to T2) and T0's ACQ (opens a second group behind T3, leader T3). T2 takes the FWD and its GRANT, passes the GRANT to T1 and sends ACTIVE(open). T1 releases at once, and its REL(R) is in flight while known-active is clear and T3 is recorded as leader. Failed: "group size counts the waiting members". Taken by that rule, the REL would lower the size of T0's group instead of c, and the ACTIVE(1, T3) that T2 sends on its COUNT would leave c at 1, so T3 would never be granted.
+
+Test: this case needs four tiles (T0 to T3). T2 holds A. T1 launches LOCK_ACQ(R) A, then T3 LOCK_ACQ(W) A, then T0 LOCK_ACQ(R) A, each after the previous ACQ has reached the home. T2 releases A, and T1 releases as soon as it is granted. Step T1's release cycle so that its REL reaches the home before T2's ACTIVE(1, T3). Expected: T3 is granted after T1 releases, T0 after T3 releases, and the lock is free afterwards.
+
 ## Decisions for the specification
 
 1. A FWD that reaches an ABANDONED register records the successor. The register passes the lock to it when its GRANT arrives. (Case 1)
@@ -287,11 +298,17 @@ The Camiguin-SYNC architecture, section Reader-writer queue locks, leaves these 
 | 8 | ACTIVE carries the lock, the leader's tile and NEXT index, the open flag, for open = 0 the group size k and the drain writer (tile, NEXT index), and the poison flag passed to the group. The home sets the entry's poison flag from ACTIVE(k, W) and from an ACTIVE(open) that it answers, and ignores an ACTIVE(open) whose sender is not the leader of the waiting group at the tail. |
 | 9 | An abandoned reader that receives its GRANT first passes it as in decision 6 and then releases at once as a reader, with the poison of that GRANT and nothing added under either policy. On a FWD it records the successor, and on a NACK it is freed. Tile reset releases a HELD reader normally with the poison of its grant. |
 | 10 | Tile reset leaves an ACTIVATING register as it is, because it holds nothing and must still take its ACTIVE_ACK or COUNT. DUP_LOCK does not count ACTIVATING, as it does not count RELEASING, because the register has already passed the lock on. |
-| 11 | c is negative only while the tail group is not known active, that is while members have released before its ACTIVE arrived. Once the group is known active, c equals its readers that have not released plus their RELs in flight. The model allows c from -6 to 6. |
-| 12 | The home recognises a waiting reader group at the tail by a nonzero group size with its leader, and the known-active tail group by known-active with no drain writer. The two never exist together. The leader is cleared when the group closes (COUNT sent) or when its ACTIVE(open) is answered. |
-| 13 | An entry is idle when TAIL is empty, c = 0, known-active is clear, no drain writer is recorded and no waiting group is recorded. Only an idle entry is freed or kept. When rule 7 finds c = 0 with no drain writer and TAIL empty, a poisoned entry is kept idle with known-active cleared, and a clean one is freed. |
+| 11 | c is negative only while a group closed by COUNT has members that released before its ACTIVE(k, W) arrived (decision 24). Once the group is known active, c equals its readers that have not released plus their RELs in flight. The model allows c from -6 to 6. |
+| 12 | The home recognises a waiting reader group at the tail by a recorded leader, which has its own valid bit (decision 24), and the known-active tail group by known-active with no drain writer. The two never exist together. The leader is cleared when the group closes (COUNT sent) or when its ACTIVE(open) is answered. |
+| 13 | An entry is idle when TAIL is empty, c = 0, known-active is clear, no drain writer is recorded, no waiting group is recorded and the closure count is 0. Only an idle entry is freed or kept. When rule 7 finds c = 0 with no drain writer and TAIL empty, a poisoned entry is kept idle with known-active cleared, and a clean one is freed. |
 | 14 | When a set has no free way, eviction takes the lowest-numbered way whose entry is idle, which is always a kept poisoned entry. An entry that is not idle is never evicted, whatever its TAIL, and the ACQ is NACKed instead. |
 | 15 | ACQ(R) on a kept idle entry follows rule 1 with a GRANT carrying poison 1 (c = 1, known-active, TAIL = R), and the entry keeps its poison flag for later direct grants to the group. ACQ(W) on a kept idle entry follows release 1.0 (GRANT with poison 1). |
 | 16 | The entry's poison flag is read only for the home's own grants. The home clears it whenever it grants a writer (rule 7 or a kept idle entry), and it is set again by ACTIVE, by a reader's REL while the group is not known active, or by a poisoned writer's REL that keeps the entry. |
 | 17 | A writer's REL keeps release 1.0's rule. When TAIL equals the releasing writer the entry records no group (c = 0, known-active clear, no drain writer, no waiting group), and the model asserts this. A reader's REL always finds its entry, because an entry with a reader still to release is never idle. |
 | 18 | The FWD that rule 4 sends to the TAIL reader of a waiting group names the writer with link-only = 0, and the FWD that it sends behind the known-active group is link-only. A reader treats both alike, as in decision 6. |
+| 19 | An accepted request reserves in each output queue the most messages its kind can push there: ACQ(W) 2 forward and 1 response, ACQ(R) 1 and 1, REL(W) 0 and 1, REL(R) and ACTIVE 0 and 2. The home accepts a request only while both queues have room for it and for every request in flight, so the pipeline never stalls between stages. With queues of 6 an exclusive-only stream keeps one request per cycle while the network takes one message per queue per cycle. Under backpressure an ACQ(W) holds two forward slots, so the input stalls earlier than in release 1.0. |
+| 20 | When one request has two messages, both are pushed in the cycle of its decision in this order: GRANT to the new reader before the link-only FWD to the TAIL reader (rule 2), FWD to the TAIL reader before COUNT to the leader (rule 4), REL_DONE or ACTIVE_ACK before the home's grant of the drain writer (rule 7). The forward queue must take two entries in one cycle. |
+| 21 | Rule 7 is tested after a REL(R) and after an ACTIVE that the home takes, the only requests that lower c or set known-active. An ACQ never triggers rule 7. |
+| 22 | The home reads no has_succ flag. A REL(R) from a reader that is not TAIL gets no answer with either value, so the pipeline model leaves the flag out. |
+| 23 | The pipeline model sends any sequence of requests, so its decision must also cover entries the protocol never reaches. It takes the first matching case in this order. ACQ(W): TAIL is a writer (FWD to TAIL), a waiting group (rule 4 close), known-active with no drain writer (rule 4 drain), TAIL is a reader (plain FWD to it), otherwise GRANT with the entry's poison, which is then cleared. ACQ(R): TAIL is a writer (rule 3 open), a waiting group (rule 3 join, FWD or home GRANT), known-active (rule 2), TAIL is a reader (plain FWD to it), otherwise rule 1 (GRANT, c + 1, known-active). REL(W) from TAIL on an entry that is not idle empties TAIL, takes the poison flag from the REL and keeps the entry. REL and ACTIVE on a lock with no entry are dropped. ACTIVE(k, W) replaces a recorded drain writer. For inputs the protocol sends these cases reduce to rules 1 to 7 and decisions 13 to 17. |
+| 24 | The entry adds a closure count, the number of reader groups closed by COUNT whose ACTIVE(k, W) the home has not yet taken. Rule 4's closing case adds one and ACTIVE(k, W) takes one away. A REL(R) that reaches the home while known-active is clear, the closure count is 0 and a leader is recorded comes from the waiting group at the tail. It lowers the group size by one instead of c and sets the entry's poison flag as rule 5 says, and its TAIL handling is unchanged. Every other REL(R) lowers c. The leader has its own valid bit, because the group size can reach 0 while the leader's ACTIVE(open) is still on its way, and that ACTIVE is still taken (c plus the size, known-active set, ACTIVE_ACK, and rule 7 at once when c is 0). The group size then counts the members of the waiting group that have not released, and c is never below -k of the oldest closed group, so neither field can wrap when readers release and rejoin while an ACTIVE(open) is delayed. An entry is idle only when its closure count is 0 as well. (Case 9) |

@@ -7,7 +7,8 @@ design work, by working concrete cases through it step by step: operations
 that meet on the same state, full tables and queues, errors and resets in
 mid-operation, and the latency and size budgets. Every fault below was shown
 with its failing case, and the architecture was then fixed. Rows W1 to W4
-come from the same review of the plan for shared and exclusive queue locks.
+come from the same review of the plan for shared and exclusive queue locks,
+and rows W5 and W6 from that review of its specification.
 Faults found in later changes follow in the second table, in the same form.
 
 Test names are those of the test lists of ``dv/``, which the Camiguin-SYNC
@@ -229,6 +230,39 @@ Architecture
      - the bounds table of the interface specification, and make model (the
        planted fault READER_GRANTS_WRITER, which must fail). The latency tests of
        every bound row are planned with the RTL and not written
+   * - W5
+     - A writer grants a reader group and its ACTIVE(open) to the home is
+       held back by traffic. A member releases and joins again, again and
+       again, each join adding one to the waiting group's size and each
+       release taking one from c, until the 10-bit size wraps to 0. The late
+       ACTIVE(open) is then ignored, the writer waits in ACTIVATING forever
+       and the lock hangs. Taking the release from the size whenever a
+       waiting group is recorded instead fails another way: a release of an
+       older group that is closed by COUNT and still waits for its ACTIVE(k,
+       W) lowers the size of a newer group, and the drain writer is never
+       granted.
+     - medium
+     - The entry counts the closed groups whose ACTIVE(k, W) has not
+       arrived. A reader's release lowers the waiting group's size only
+       while no such group is counted and the group is not known active,
+       and lowers c otherwise. The leader gets its own valid bit, so a
+       group of size 0 still takes its late ACTIVE(open).
+     - make model (qlock_msg and qlock_msg_4tile with the invariants on the
+       group size and the closure count, the pipeline faults
+       NO_BYPASS_CLOSURES and NO_BYPASS_LEADER_VALID). The unit test
+       qlock_rw_rejoin_churn is planned with the RTL and not written
+   * - W6
+     - The fairness bound counted at the ports the groups that hold between
+       a waiter's W beat and its grant. A tile at the home node that
+       releases and acquires again reaches the home ahead of a far waiter
+       whose W beat came first, so on correct hardware the count can exceed
+       tiles - 1.
+     - low
+     - The interface specification counts only groups first granted after
+       the waiter's W beat that still hold, or are not yet granted, 2h + 4
+       cycles after it. The limit stays tiles - 1.
+     - the fairness tests top_rw_fairness_small and top_rw_fairness_large,
+       planned with the RTL and not written
 
 Later changes
 =============

@@ -105,7 +105,7 @@ finished detailed route (see the known issues), so no release is tagged.
 | `make test` | every Verilator build of `dv/*/builds.lst` and every test of `dv/*/tests.lst`, with line coverage and the cover points of `dv/coverage/`, each build and run printed with its wall and CPU seconds (`make build` and `make run-tests` do the two halves) |
 | `make coverage` | merges the coverage files that `make test` left and reports line, branch and cover-point figures for `rtl/` (`dv/coverage/report.py`) |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
-| `make model` | the Murphi models of the queue-lock protocol (rumur, outside CI) |
+| `make model` | the Murphi models of the queue-lock protocol in both modes, the reference rule's counterexample and the planted protocol and bypass faults (rumur, outside CI) |
 | `make synth` | ASAP7 synthesis of a whole build (`SYNTH_TOP`, cmg_large unless set), the large units as parallel jobs (`SYNTH_JOBS`, 2 unless set), timed by OpenSTA at the slow corner (outside CI) |
 | `make pnr` | the stock OpenROAD flow for ASAP7 from `syn/orfs/config.mk` and `syn/orfs/constraints.sdc`, one unit after another (`PNR_UNIT`, every unit unless set), and `syn/orfs/pnr_report.py` over the results (outside CI) |
 | `make sta` | OpenSTA on the netlists of a `make synth` run (`SYNTH_TOP`), linked whole or around the nodes listed in `STA_NODES`: the worst setup path and the worst path that crosses units, with the port delays and between registers (outside CI) |
@@ -146,8 +146,8 @@ limits are the interface specification's.
 | worst arbitration wait, grants of one output | local 14, north and south 13, east and west 11 | local 14, north 4, east 3, south 4, west 5 (4x4, saturated) | noc_small_arbitration_1 |
 | queue-lock home, request to answer | 4 cycles | GRANT, FWD, REL_DONE and NACK in 4 cycles | qlock_latency |
 | same-set operations back to back | 1 per cycle | 800 operations in 800 cycles | qlock_same_set |
-| Murphi message model (3 tiles, 2 locks) | no violation | 558,231 states, no violation. The reference design's release rule fails in 7 steps | make model |
-| Murphi home pipeline model | no violation | 648,470 states, no violation | make model |
+| Murphi message model, shared and exclusive modes (3 tiles, 2 locks, 3 acquires, and 4 tiles on 1 lock) | no violation | 385,051 and 243,405 states, no violation. Exclusive-only at the release 1.0 bounds: 558,173 states. The reference design's release rule fails in 7 steps, and each of 4 planted protocol faults fails | make model |
+| Murphi home pipeline model, both modes | no violation | 945,655 states, no violation, and each of 13 planted bypass and decision faults fails within 10 cycles | make model |
 | formal proofs | ordering, exclusive ownership, nothing lost or duplicated, a bounded proof with its depth | 15 runs pass, 9 proofs by k-induction (router credit loop, buffer order, arbiter, switch, queue-lock table, barrier releases, AMO serial order, the waiter's answers and wake order with a 4-entry table), the range home's three properties bounded at 16, 14 and 15 cycles, and 3 cover runs. They took 25 minutes in all in the CI run below, the longest 429 s | make formal |
 | RTL line and branch coverage | 90% and 90% | 99.2% of lines (2,898 of 2,921 line points) and 98.7% of branches (1,054 of 1,068) over the whole suite with no exclusion, and all 249 cover points hit | make coverage |
 | planted faults | 30 drawn across the units, survivors proved or at most two waived | 26 of 30 killed, 3 proved equivalent (M18 and M12 by eqy, M07 by a SymbiYosys miter from reset), 1 waived (M29) | make mutants, dv/csr/m18_eqy.sh, dv/formal/mutants/m07_equiv.sh, dv/formal/mutants/m12_eqy.sh |
@@ -317,6 +317,7 @@ failing CI.
 | model_read_racing_relaunch | model weakness | when a window is launched again before the B of its earlier launch, the reference model keeps only the state before the last launch, so it can reject a value from an earlier state or take an ambiguous value as the last launch's outcome. No test presents such writes. Found by reading the model |
 | model_read_racing_writes | model weakness | with two writes to one window open at once, the reference model ends the race of an ARG0, ARG1 or STATUS read at the first B, so a read between the two B responses that shows the older value fails. No test presents such writes. Found by reading the model |
 | interrupt status bit 1 | behaviour to note | the error bit is set in every cycle the error log is non-empty, so writing 1 clears it only once the log is empty |
+| shared and exclusive queue locks | feature not yet built | The interface specification and the microarchitecture manual specify reader-writer queue locks, and both Murphi models check their protocol (`make model`). No RTL implements them yet, and no test at the ports covers them. In this RTL LOCK_ACQ ignores data[48] and acquires exclusive, STATUS bit 6 reads 0, and the counter offsets +0x24 and +0x28 of a slice answer PSLVERR. The verification plan lists the tests planned for them |
 
 Weaknesses found by reading or by the benches, not yet covered:
 

@@ -91,10 +91,13 @@ simulation adds the macro model with `dv/cmg_sim.f`.
 - A 5-port mesh router with three virtual channels, credit flow control and
   a 2-cycle hop, and network interfaces that add no cycle at zero load.
 
-This is release 1.0, tagged `v1.0`. It contains every feature above on both
+Release 1.0 is tagged `v1.0`. It contains every feature above on both
 builds, with the results below measured on its RTL. Every one of the 16 units
 of `make pnr` meets every check in layout, and the known issues below hold no
-data corruption or hang.
+data corruption or hang. After the tag, the interface specification and the
+microarchitecture manual also specify shared and exclusive (reader-writer)
+queue locks, and both Murphi models check their protocol, but no RTL
+implements them yet (see the known issues).
 
 ## Running
 

@@ -163,8 +163,8 @@ gate:
 	bash dv/gate/run.sh $(GATE_SYNTH) $(GATE_MODE) $(GATE_OUT)
 
 # outside CI: stock ASAP7 layout of the distinct units of the small build, one after
-# another, each in $(BUILD)/pnr/<unit>. A unit past 40,000 cells goes at the reduced
-# preset or as its submodules. The tile agent goes whole, about 50,000 cells, because
+# another, each in $(BUILD)/pnr/<unit>. The waiter and the range home, far past 40,000
+# cells, go at the reduced preset. The tile agent goes whole, about 50,000 cells, because
 # the launch path passes straight through its window unit.
 PNR_UNITS = cmg_csr cmg_recovery_log cmg_noc_ni cmg_noc_ni_slice cmg_noc_router \
             cmg_tile_agent \

@@ -145,8 +145,10 @@ package cmg_pkg;
     MsgRangeEnd   = 5'd8,
     MsgBarrier    = 5'd9,
     MsgPurge      = 5'd10,
+    MsgActive     = 5'd11,
     // forward class, home to tile
     MsgFwd        = 5'd16,
+    MsgCount      = 5'd17,
     // response class, home to tile and tile to tile
     MsgGrant      = 5'd20,
     MsgRelDone    = 5'd21,
@@ -156,7 +158,8 @@ package cmg_pkg;
     MsgRangeRsp   = 5'd25,
     MsgBarrierRsp = 5'd26,
     MsgPurgeDone  = 5'd27,
-    MsgErrRsp     = 5'd28
+    MsgErrRsp     = 5'd28,
+    MsgActiveAck  = 5'd29
   } cmg_msg_e;
 
   function automatic cmg_class_e cmg_msg_class(cmg_msg_e msg);
@@ -214,15 +217,28 @@ package cmg_pkg;
 
   localparam int unsigned HdrW = $bits(cmg_hdr_t);
   localparam int unsigned ReqPayloadW = 152;
-  localparam int unsigned FwdPayloadW = 16;
+  localparam int unsigned FwdPayloadW = 24;
   localparam int unsigned RspPayloadW = 72;
+
+  // reader-writer fields: group sizes in messages, and the signed reader count of an entry
+  localparam int unsigned GroupSizeW = 10;
+  localparam int unsigned EntryGroupW = 7;
+  localparam int unsigned ClosureW = 7;
+  localparam int unsigned ReaderCountW = 11;
+  localparam int unsigned LockReqUsedW = LockAddrW + 1 + StatW + 3 + GroupSizeW + TileIdW + NextW;
 
   // request payload views
   typedef struct packed {
-    logic [LockAddrW-1:0]                     lock_addr;
-    logic                                     poison;
-    logic [StatW-1:0]                         wait_cycles;
-    logic [ReqPayloadW-LockAddrW-1-StatW-1:0] unused;
+    logic [LockAddrW-1:0]              lock_addr;
+    logic                              poison;
+    logic [StatW-1:0]                  wait_cycles;
+    logic                              shared;
+    logic                              has_succ;
+    logic                              open;
+    logic [GroupSizeW-1:0]             group_size;
+    logic [TileIdW-1:0]                drain_tile;
+    logic [NextW-1:0]                  drain_next;
+    logic [ReqPayloadW-LockReqUsedW-1:0] unused;
   } cmg_lock_req_t;
 
   typedef struct packed {
@@ -248,11 +264,14 @@ package cmg_pkg;
     logic [ReqPayloadW-BarrierW-MemberW-1:0] unused;
   } cmg_barrier_req_t;
 
-  // forward payload
+  // forward payload, FWD and COUNT (succ_tile and succ_next name the drain writer in COUNT)
   typedef struct packed {
-    logic [TileIdW-1:0]                   succ_tile;
-    logic [NextW-1:0]                     succ_next;
-    logic [FwdPayloadW-TileIdW-NextW-1:0] unused;
+    logic [TileIdW-1:0]                                  succ_tile;
+    logic [NextW-1:0]                                    succ_next;
+    logic                                                succ_shared;
+    logic                                                link_only;
+    logic [GroupSizeW-1:0]                               group_size;
+    logic [FwdPayloadW-TileIdW-NextW-2-GroupSizeW-1:0] unused;
   } cmg_fwd_t;
 
   // response payload
@@ -433,6 +452,7 @@ package cmg_pkg;
   // launch data fields
   localparam int unsigned CmdLockAddrLsb = 0;
   localparam int unsigned CmdClearPoisonBit = 0;
+  localparam int unsigned CmdSharedBit = 48;
   localparam int unsigned CmdSyncAddrLsb = 0;
   localparam int unsigned CmdAmoOpLsb = 32;
   localparam int unsigned CmdSizeBit = 40;
@@ -446,6 +466,7 @@ package cmg_pkg;
   localparam int unsigned StatusCodeLsb = 0;
   localparam int unsigned StatusPoisonBit = 4;
   localparam int unsigned StatusHoldBit = 5;
+  localparam int unsigned StatusSharedBit = 6;
 
   // IRQ_STATUS and IRQ_ENABLE bits
   localparam int unsigned IrqLease = 0;
@@ -488,6 +509,8 @@ package cmg_pkg;
   localparam logic [CsrSliceOffsetW-1:0] CntWaitSumLo = 6'h18;
   localparam logic [CsrSliceOffsetW-1:0] CntWaitSumHi = 6'h1C;
   localparam logic [CsrSliceOffsetW-1:0] CntWaitMax = 6'h20;
+  localparam logic [CsrSliceOffsetW-1:0] CntAcqShared = 6'h24;
+  localparam logic [CsrSliceOffsetW-1:0] CntDrainGrant = 6'h28;
 
   // BUILD and INIT_STATUS fields
   localparam int unsigned BuildTileW = 8;
@@ -530,6 +553,8 @@ package cmg_pkg;
     logic                              amo;
     logic                              wait_op;
     logic                              barrier;
+    logic                              acq_shared;
+    logic                              drain_grant;
     logic [NumWaitSrcs-1:0]            wait_valid;
     logic [NumWaitSrcs-1:0][StatW-1:0] wait_cycles;
   } cmg_slice_event_t;

@@ -557,6 +557,9 @@ module tb_top #(
   `include "tests/top_lock_table.svh"
   `include "tests/top_probe_tests.svh"
   `include "tests/top_read_race.svh"
+  `include "tests/top_rw_directed.svh"
+  `include "tests/top_rw_latency.svh"
+  `include "tests/top_rw_random.svh"
 
   task automatic group_test(string name);
 `ifdef TOP_RANGE
@@ -584,6 +587,18 @@ module tb_top #(
     end
     if (murphi_known(name)) begin
       murphi_test(name);
+      return;
+    end
+    if (rw_directed_known(name)) begin
+      rw_directed_test(name);
+      return;
+    end
+    if (rw_latency_known(name)) begin
+      rw_latency_test(name);
+      return;
+    end
+    if (rw_random_known(name)) begin
+      rw_random_test(name);
       return;
     end
 `endif

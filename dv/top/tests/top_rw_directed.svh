@@ -1,0 +1,11 @@
+`ifdef TOP_QLOCK
+
+  function automatic bit rw_directed_known(string name);
+    return 1'b0;
+  endfunction
+
+  task automatic rw_directed_test(string name);
+    abort("unknown test");
+  endtask
+
+`endif

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # usage: draw.sh SEED UNIT TEST COUNT_CONTROL COUNT_DATA FILE...
 # appends COUNT_CONTROL + COUNT_DATA new rows to mutants.tsv
+# With DRAW_SINCE set to a commit, only lines added or changed since that commit are drawn.
 set -euo pipefail
 seed=$1 unit=$2 test=$3 want_ctrl=$4 want_data=$5
 shift 5
@@ -27,13 +28,26 @@ operators=(
   's/ ? / ? ~/'
 )
 
+# line numbers added or changed in a file since DRAW_SINCE, or every line without it
+changed_lines() {
+  if [ -z "${DRAW_SINCE:-}" ]; then
+    awk '{ print FNR }' "$1"
+    return
+  fi
+  git diff -U0 "$DRAW_SINCE" -- "$1" | awk '
+    /^@@/ { split($3, part, ","); start = substr(part[1], 2); count = part[2] == "" ? 1 : part[2]
+            for (i = 0; i < count; i++) print start + i }'
+}
+
 # candidate lines: logic statements outside assertions, declarations and comments
 candidates() {
   for f in "$@"; do
-    awk -v f="$f" '
+    awk -v f="$f" -v lines="$(changed_lines "$f" | tr '\n' ' ')" '
+      BEGIN { n = split(lines, list, " "); for (i = 1; i <= n; i++) changed[list[i]] = 1 }
       /`ifndef SYNTHESIS/ { skip = 1 }
       /`endif/ { skip = 0; next }
       skip { next }
+      !(FNR in changed) { next }
       /^[[:space:]]*(\/\/|$)/ { next }
       /^[[:space:]]*(module|endmodule|import|parameter|localparam|input|output|typedef|logic|begin|end|endcase|default|assign [a-z_]+_o = [a-z_]+_[qd];)/ { next }
       /(<=|=|if \(|case \(|\?)/ { print f ":" FNR }

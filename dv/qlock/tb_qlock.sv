@@ -16,6 +16,8 @@ module tb_qlock #(
 
   `include "cmg_unit_tb.svh"
 
+  // +model_only holds the design idle and plays the model's own answers back to the tiles,
+  // which checks the tests and the tile model while the design lags the specification
   bit model_only;
   initial model_only = $test$plusargs("model_only");
 
@@ -1001,7 +1003,7 @@ module tb_qlock #(
            item.handoff
            ));
     end
-    // the status field of a lock answer is not checked, as release 1.0 sends OK in it
+    // status is left unchecked on lock answers, which release 1.0 does not send as zero
     if (!local_answer && (payload.wake_one || payload.unused || payload.data != '0)) begin
       fail($sformatf("%s to tile %0d carries nonzero unused payload bits", item.mtype.name(),
                      item.dst_tile));
@@ -1062,48 +1064,47 @@ module tb_qlock #(
     end
   endtask
 
-  always @(posedge clk) begin
-    expect_t item;
-    if (model_only && rst_n) begin
-      if (req_valid) begin
-        req_count++;
-        model_request(req_flit);
-        req_taken = 1'b1;
-      end
-      if (expect_fwd.size() > 0 && $urandom_range(3) == 0) begin
-        cmg_fwd_t payload;
-        item = expect_fwd.pop_front();
-        payload = '0;
-        payload.succ_tile = TileIdW'(item.succ_tile);
-        payload.succ_next = NextW'(item.succ_next);
-        payload.succ_shared = item.succ_shared;
-        payload.link_only = item.link_only;
-        payload.group_size = GroupSizeW'(item.group_size);
-        if (tiles_on) begin
-          if (item.mtype == MsgCount) tile_count(item.dst_tile, int'(item.tag), payload);
-          else tile_forward(item.dst_tile, int'(item.tag), payload);
-        end
-      end
-      if (expect_home.size() > 0 && $urandom_range(3) == 0) begin
-        cmg_rsp_t payload;
-        item = expect_home.pop_front();
-        payload = '0;
-        payload.poison = item.poison;
-        payload.handoff = item.handoff;
-        if (tiles_on) tile_response(item.dst_tile, int'(item.tag), item.mtype, payload);
-      end
-      if (expect_local.size() > 0) void'(expect_local.pop_front());
-      if (expect_err.size() > 0) void'(expect_err.pop_front());
-      if (expect_event.size() > 0) void'(expect_event.pop_front());
+  task automatic model_loopback();
+    expect_t  item;
+    cmg_fwd_t forward;
+    cmg_rsp_t response;
+    if (req_valid) begin
+      req_count++;
+      model_request(req_flit);
+      req_taken = 1'b1;
     end
-  end
+    if (expect_fwd.size() > 0 && $urandom_range(3) == 0) begin
+      item = expect_fwd.pop_front();
+      forward = '0;
+      forward.succ_tile = TileIdW'(item.succ_tile);
+      forward.succ_next = NextW'(item.succ_next);
+      forward.succ_shared = item.succ_shared;
+      forward.link_only = item.link_only;
+      forward.group_size = GroupSizeW'(item.group_size);
+      if (tiles_on && item.mtype == MsgCount) tile_count(item.dst_tile, int'(item.tag), forward);
+      else if (tiles_on) tile_forward(item.dst_tile, int'(item.tag), forward);
+    end
+    if (expect_home.size() > 0 && $urandom_range(3) == 0) begin
+      item = expect_home.pop_front();
+      response = '0;
+      response.poison = item.poison;
+      response.handoff = item.handoff;
+      if (tiles_on) tile_response(item.dst_tile, int'(item.tag), item.mtype, response);
+    end
+    if (expect_local.size() > 0) void'(expect_local.pop_front());
+    if (expect_err.size() > 0) void'(expect_err.pop_front());
+    if (expect_event.size() > 0) void'(expect_event.pop_front());
+  endtask
 
   always @(posedge clk) begin
     if (!rst_n) begin
       cycle <= 0;
     end else if (model_only) begin
       cycle <= cycle + 1;
-      if (cycle > watchdog_limit) fail("watchdog expired");
+      if (cycle > watchdog_limit) begin
+        fail("watchdog expired");
+      end
+      model_loopback();
     end else begin
       cycle <= cycle + 1;
       if (cycle > watchdog_limit) begin

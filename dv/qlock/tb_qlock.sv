@@ -16,10 +16,12 @@ module tb_qlock #(
 
   `include "cmg_unit_tb.svh"
 
-  // +model_only holds the design idle and plays the model's own answers back to the tiles,
+  // +model_only=1 holds the design idle and plays the model's own answers back to the tiles,
   // which checks the tests and the tile model while the design lags the specification
   bit model_only;
-  initial model_only = $test$plusargs("model_only");
+  initial begin
+    if (!$value$plusargs("model_only=%d", model_only)) model_only = 1'b0;
+  end
 
   // device under test
   logic             req_valid;
@@ -129,26 +131,26 @@ module tb_qlock #(
     longint cycle;
   } expect_event_t;
 
-  lock_t                locks            [logic [LockAddrW-1:0]];
-  bit                   used_addr        [logic [LockAddrW-1:0]];
-  bit                   way_valid        [Sets] [Ways];
-  logic [LockAddrW-1:0] way_addr         [Sets] [Ways];
-  expect_t              expect_fwd       [$];
-  expect_t              expect_home      [$];
-  expect_t              expect_local     [$];
-  expect_err_t          expect_err       [$];
-  expect_event_t        expect_event     [$];
-  longint               request_seq;
-  longint               model_acq;
-  longint               model_shared;
-  longint               model_contended;
-  longint               model_drain;
-  longint               model_waits;
-  longint               model_wait_sum;
-  longint               model_nacks;
-  longint               model_evictions;
-  longint               model_ignored;
-  int                   err_expect_limit;
+  lock_t                         locks            [logic  [LockAddrW-1:0]];
+  bit                            used_addr        [logic  [LockAddrW-1:0]];
+  bit                            way_valid        [Sets]                   [Ways];
+  logic          [LockAddrW-1:0] way_addr         [Sets]                   [Ways];
+  expect_t                       expect_fwd       [   $];
+  expect_t                       expect_home      [   $];
+  expect_t                       expect_local     [   $];
+  expect_err_t                   expect_err       [   $];
+  expect_event_t                 expect_event     [   $];
+  longint                        request_seq;
+  longint                        model_acq;
+  longint                        model_shared;
+  longint                        model_contended;
+  longint                        model_drain;
+  longint                        model_waits;
+  longint                        model_wait_sum;
+  longint                        model_nacks;
+  longint                        model_evictions;
+  longint                        model_ignored;
+  int                            err_expect_limit;
 
   function automatic logic [LockAddrW-1:0] key_of(logic [LockAddrW-1:0] addr);
     return {addr[LockAddrW-1:3], 3'b000};
@@ -197,8 +199,8 @@ module tb_qlock #(
     expect_fwd.push_back(item);
   endfunction
 
-  function automatic void expect_count(int tile, int next, int size, int drain_tile,
-                                       int drain_next, int origin);
+  function automatic void expect_count(int tile, int next, int size, int drain_tile, int drain_next,
+                                       int origin);
     expect_t item;
     item = new_expect(MsgCount, tile, TagW'(next), origin);
     item.succ_tile = drain_tile;
@@ -264,13 +266,13 @@ module tb_qlock #(
 
   function automatic void model_acq_request(int tile, logic [TagW-1:0] tag,
                                             logic [LockAddrW-1:0] addr, bit shared);
-    logic [LockAddrW-1:0] key;
-    int                   set;
-    int                   next;
-    int                   way;
-    bit                   contended;
-    expect_err_t          record;
-    lock_t                entry;
+    logic        [LockAddrW-1:0] key;
+    int                          set;
+    int                          next;
+    int                          way;
+    bit                          contended;
+    expect_err_t                 record;
+    lock_t                       entry;
     key  = key_of(addr);
     set  = set_of(addr);
     next = int'(tag) % NumNext;
@@ -339,7 +341,7 @@ module tb_qlock #(
         end
         expect_count(entry.leader_tile, entry.leader_next, entry.group_size, tile, next, tile);
         entry.leader_valid = 1'b0;
-        entry.group_size = 0;
+        entry.group_size   = 0;
         entry.closures++;
       end else if (entry.known_active && !entry.drain_valid) begin
         // rule 4, the drain writer of the active group
@@ -442,8 +444,7 @@ module tb_qlock #(
     settle_entry(key, tile);
   endfunction
 
-  function automatic void model_active_request(int tile, logic [TagW-1:0] tag,
-                                               cmg_lock_req_t lock);
+  function automatic void model_active_request(int tile, logic [TagW-1:0] tag, cmg_lock_req_t lock);
     logic [LockAddrW-1:0] key;
     int                   next;
     key  = key_of(lock.lock_addr);
@@ -456,9 +457,9 @@ module tb_qlock #(
     if (!lock.open) begin
       locks[key].count += int'(lock.group_size);
       locks[key].known_active = 1'b1;
-      locks[key].drain_valid = 1'b1;
-      locks[key].drain_tile = int'(lock.drain_tile);
-      locks[key].drain_next = int'(lock.drain_next);
+      locks[key].drain_valid  = 1'b1;
+      locks[key].drain_tile   = int'(lock.drain_tile);
+      locks[key].drain_next   = int'(lock.drain_next);
       locks[key].closures--;
       locks[key].poisoned = lock.poison;
     end else if (locks[key].leader_valid && locks[key].leader_tile == tile &&
@@ -509,8 +510,8 @@ module tb_qlock #(
     int            gap;
   } send_item_t;
 
-  send_item_t    send_queue        [$];
-  cmg_req_flit_t outbox            [Tiles][$];
+  send_item_t    send_queue        [    $];
+  cmg_req_flit_t outbox            [Tiles] [$];
   int            outbox_total;
   int            next_gap;
   int            gap_percent;
@@ -556,8 +557,8 @@ module tb_qlock #(
     push_request(make_req(MsgAcq, tile, next, addr, 1'b0, 0, shared));
   endtask
 
-  task automatic rel(int tile, int next, logic [LockAddrW-1:0] addr, bit shared,
-                     bit poison = 1'b0, bit has_succ = 1'b0);
+  task automatic rel(int tile, int next, logic [LockAddrW-1:0] addr, bit shared, bit poison = 1'b0,
+                     bit has_succ = 1'b0);
     push_request(make_req(MsgRel, tile, next, addr, poison, 0, shared, has_succ));
   endtask
 
@@ -567,8 +568,9 @@ module tb_qlock #(
 
   task automatic active_count(int tile, int next, logic [LockAddrW-1:0] addr, int size,
                               int drain_tile, int drain_next, bit poison = 1'b0);
-    push_request(make_req(MsgActive, tile, next, addr, poison, 0, 1'b0, 1'b0, 1'b0, size,
-                          drain_tile, drain_next));
+    push_request(
+        make_req(
+        MsgActive, tile, next, addr, poison, 0, 1'b0, 1'b0, 1'b0, size, drain_tile, drain_next));
   endtask
 
   task automatic stat(int tile, int next, logic [LockAddrW-1:0] addr, int wait_cycles = 20);
@@ -582,7 +584,7 @@ module tb_qlock #(
       if (outbox[tile].size() > 0) ready_tiles.push_back(tile);
     end
     if (ready_tiles.size() == 0) return 1'b0;
-    flit = outbox[ready_tiles[$urandom_range(ready_tiles.size() - 1)]].pop_front();
+    flit = outbox[ready_tiles[$urandom_range(ready_tiles.size()-1)]].pop_front();
     outbox_total--;
     return 1'b1;
   endfunction
@@ -646,11 +648,11 @@ module tb_qlock #(
     longint due;
   } retry_t;
 
-  next_reg_t regs            [Tiles] [NumNext];
-  retry_t    retries         [$];
+  next_reg_t regs           [Tiles]                   [NumNext];
+  retry_t    retries        [    $];
   bit        tiles_on;
-  int        readers_holding [logic [LockAddrW-1:0]];
-  bit        writer_holding  [logic [LockAddrW-1:0]];
+  int        readers_holding[logic   [LockAddrW-1:0]];
+  bit        writer_holding [logic   [LockAddrW-1:0]];
   longint    tile_grants;
   longint    tile_nacks;
 
@@ -667,8 +669,12 @@ module tb_qlock #(
       writer_holding[key]  = 1'b0;
     end
     if (writer_holding[key] || (!regs[tile][next].shared && readers_holding[key] > 0)) begin
-      fail($sformatf("tile %0d granted %s lock %h beside another holder", tile,
-                     regs[tile][next].shared ? "shared" : "exclusive", key));
+      fail($sformatf(
+           "tile %0d granted %s lock %h beside another holder",
+           tile,
+           regs[tile][next].shared ? "shared" : "exclusive",
+           key
+           ));
     end
     if (regs[tile][next].shared) readers_holding[key]++;
     else writer_holding[key] = 1'b1;
@@ -683,16 +689,18 @@ module tb_qlock #(
 
   function automatic void tile_grant(int tile, int next, bit poison, bit handoff);
     if (regs[tile][next].state != RegWaiting) begin
-      fail($sformatf("GRANT to tile %0d register %0d in state %s", tile, next,
-                     regs[tile][next].state.name()));
+      fail($sformatf(
+           "GRANT to tile %0d register %0d in state %s", tile, next, regs[tile][next].state.name()
+           ));
     end
     tile_grants++;
     regs[tile][next].state  = RegHeld;
     regs[tile][next].poison = poison;
     note_hold(tile, next);
     if (handoff) begin
-      tile_send(tile, make_req(MsgStat, tile, next, regs[tile][next].addr, 1'b0,
-                               int'(cycle - regs[tile][next].sent)));
+      tile_send(
+          tile, make_req(
+          MsgStat, tile, next, regs[tile][next].addr, 1'b0, int'(cycle - regs[tile][next].sent)));
     end
     reader_pass(tile, next);
   endfunction
@@ -718,8 +726,20 @@ module tb_qlock #(
     if (!register.succ_shared) begin
       regs[tile][next].state = RegFree;
     end else if (register.count_valid) begin
-      tile_send(tile, make_req(MsgActive, tile, next, register.addr, poison, 0, 1'b0, 1'b0, 1'b0,
-                               register.count_size, register.count_tile, register.count_next));
+      tile_send(tile, make_req(
+                MsgActive,
+                tile,
+                next,
+                register.addr,
+                poison,
+                0,
+                1'b0,
+                1'b0,
+                1'b0,
+                register.count_size,
+                register.count_tile,
+                register.count_next
+                ));
       regs[tile][next].state = RegFree;
     end else begin
       tile_send(tile, make_req(MsgActive, tile, next, register.addr, poison, 0, 1'b0, 1'b0, 1'b1));
@@ -755,20 +775,31 @@ module tb_qlock #(
     register = regs[tile][next];
     if (register.shared || register.count_valid ||
         !(register.state inside {RegWaiting, RegHeld, RegActivating})) begin
-      fail($sformatf("COUNT to tile %0d register %0d in state %s", tile, next,
-                     register.state.name()));
+      fail($sformatf("COUNT to tile %0d register %0d in state %s", tile, next, register.state.name()
+           ));
     end
     if (register.state == RegActivating) begin
-      tile_send(tile, make_req(MsgActive, tile, next, register.addr, register.poison, 0, 1'b0,
-                               1'b0, 1'b0, int'(payload.group_size), int'(payload.succ_tile),
-                               int'(payload.succ_next)));
+      tile_send(tile, make_req(
+                MsgActive,
+                tile,
+                next,
+                register.addr,
+                register.poison,
+                0,
+                1'b0,
+                1'b0,
+                1'b0,
+                int'(payload.group_size),
+                int'(payload.succ_tile),
+                int'(payload.succ_next)
+                ));
       regs[tile][next].state = RegFree;
       return;
     end
     regs[tile][next].count_valid = 1'b1;
-    regs[tile][next].count_size = int'(payload.group_size);
-    regs[tile][next].count_tile = int'(payload.succ_tile);
-    regs[tile][next].count_next = int'(payload.succ_next);
+    regs[tile][next].count_size  = int'(payload.group_size);
+    regs[tile][next].count_tile  = int'(payload.succ_tile);
+    regs[tile][next].count_next  = int'(payload.succ_next);
   endfunction
 
   function automatic void tile_response(int tile, int next, cmg_msg_e mtype, cmg_rsp_t payload);
@@ -777,7 +808,8 @@ module tb_qlock #(
     case (mtype)
       MsgGrant: tile_grant(tile, next, payload.poison, payload.handoff);
       MsgRelDone: begin
-        if (state != RegReleasing) fail($sformatf("REL_DONE to tile %0d in %s", tile, state.name()));
+        if (state != RegReleasing)
+          fail($sformatf("REL_DONE to tile %0d in %s", tile, state.name()));
         regs[tile][next].state = RegFree;
       end
       MsgActiveAck: begin
@@ -846,8 +878,8 @@ module tb_qlock #(
       end
       return;
     end
-    tile_send(tile, make_req(MsgRel, tile, next, register.addr, register.poison, 0, 1'b1,
-                             register.succ_valid));
+    tile_send(tile, make_req(
+              MsgRel, tile, next, register.addr, register.poison, 0, 1'b1, register.succ_valid));
     regs[tile][next].state = register.succ_valid ? RegFree : RegReleasing;
   endfunction
 
@@ -855,9 +887,15 @@ module tb_qlock #(
     for (int i = retries.size() - 1; i >= 0; i--) begin
       if (retries[i].due <= cycle) begin
         regs[retries[i].tile][retries[i].next].state = RegWaiting;
-        tile_send(retries[i].tile, make_req(MsgAcq, retries[i].tile, retries[i].next,
-                                            regs[retries[i].tile][retries[i].next].addr, 1'b0, 0,
-                                            regs[retries[i].tile][retries[i].next].shared));
+        tile_send(retries[i].tile, make_req(
+                  MsgAcq,
+                  retries[i].tile,
+                  retries[i].next,
+                  regs[retries[i].tile][retries[i].next].addr,
+                  1'b0,
+                  0,
+                  regs[retries[i].tile][retries[i].next].shared
+                  ));
         retries.delete(i);
       end
     end
@@ -907,8 +945,10 @@ module tb_qlock #(
   task automatic check_purge_order(expect_t done);
     foreach (expect_fwd[i]) begin
       if (expect_fwd[i].origin == done.origin && expect_fwd[i].seq < done.seq) begin
-        fail($sformatf("PURGE_DONE to tile %0d overtook an earlier %s", done.origin,
-                       expect_fwd[i].mtype.name()));
+        fail(
+            $sformatf(
+            "PURGE_DONE to tile %0d overtook an earlier %s", done.origin, expect_fwd[i].mtype.name()
+            ));
       end
     end
     foreach (expect_home[i]) begin
@@ -932,8 +972,8 @@ module tb_qlock #(
     cmg_fwd_t payload;
     payload = cmg_fwd_t'(flit.payload);
     if (expect_fwd.size() == 0) begin
-      fail($sformatf("unexpected %s to node %o tag %0d", flit.hdr.mtype.name(), flit.hdr.dst,
-                     flit.hdr.tag));
+      fail($sformatf(
+           "unexpected %s to node %o tag %0d", flit.hdr.mtype.name(), flit.hdr.dst, flit.hdr.tag));
     end
     item = expect_fwd.pop_front();
     if (flit.hdr.mtype != item.mtype || flit.hdr.dst != node_of(
@@ -944,8 +984,9 @@ module tb_qlock #(
             payload.unused != '0) begin
       fail($sformatf(
            {
-             "forward mismatch: got %s dst %o tag %0d succ %0d/%0d shared %0d link-only %0d size %0d, ",
-             "expected %s tile %0d tag %0d succ %0d/%0d shared %0d link-only %0d size %0d"
+             "forward mismatch: got %s dst %o tag %0d succ %0d/%0d shared %0d link-only %0d ",
+             "size %0d, expected %s tile %0d tag %0d succ %0d/%0d shared %0d link-only %0d ",
+             "size %0d"
            },
            flit.hdr.mtype.name(),
            flit.hdr.dst,
@@ -985,11 +1026,13 @@ module tb_qlock #(
     item = local_answer ? expect_local.pop_front() : expect_home.pop_front();
     if (flit.hdr.mtype != item.mtype || flit.hdr.dst != node_of(
             item.dst_tile
-        ) || flit.hdr.tag != item.tag || payload.poison != item.poison ||
-            payload.handoff != item.handoff ||
-            (item.mtype == MsgErrRsp && payload.status != item.status)) begin
+        ) || flit.hdr.tag != item.tag || payload.poison != item.poison || payload.handoff !=
+            item.handoff || (item.mtype == MsgErrRsp && payload.status != item.status)) begin
       fail($sformatf(
-           "response mismatch: got %s dst %o tag %0d poison %0d handoff %0d status %s, expected %s tile %0d tag %0d poison %0d handoff %0d",
+           {
+             "response mismatch: got %s dst %o tag %0d poison %0d handoff %0d status %s, ",
+             "expected %s tile %0d tag %0d poison %0d handoff %0d"
+           },
            flit.hdr.mtype.name(),
            flit.hdr.dst,
            flit.hdr.tag,
@@ -1005,8 +1048,8 @@ module tb_qlock #(
     end
     // status is left unchecked on lock answers, which release 1.0 does not send as zero
     if (!local_answer && (payload.wake_one || payload.unused || payload.data != '0)) begin
-      fail($sformatf("%s to tile %0d carries nonzero unused payload bits", item.mtype.name(),
-                     item.dst_tile));
+      fail($sformatf(
+           "%s to tile %0d carries nonzero unused payload bits", item.mtype.name(), item.dst_tile));
     end
     if (item.mtype == MsgPurgeDone) begin
       check_purge_order(item);
@@ -1025,8 +1068,14 @@ module tb_qlock #(
     item = expect_err.pop_front();
     if (record.code != ErrPoisonEvicted || record.addr != item.addr ||
         int'(record.tile) != item.tile || record.slice != '0) begin
-      fail($sformatf("error record mismatch: %s tile %0d addr %h, expected tile %0d addr %h",
-                     record.code.name(), record.tile, record.addr, item.tile, item.addr));
+      fail($sformatf(
+           "error record mismatch: %s tile %0d addr %h, expected tile %0d addr %h",
+           record.code.name(),
+           record.tile,
+           record.addr,
+           item.tile,
+           item.addr
+           ));
     end
   endtask
 
@@ -1042,9 +1091,13 @@ module tb_qlock #(
     seen_contended += longint'(slice_event.acq_contended);
     seen_drain += longint'(slice_event.drain_grant);
     if (expect_event.size() == 0) begin
-      fail($sformatf("unexpected strobes acq %0d shared %0d contended %0d drain %0d",
-                     slice_event.acq, slice_event.acq_shared, slice_event.acq_contended,
-                     slice_event.drain_grant));
+      fail($sformatf(
+           "unexpected strobes acq %0d shared %0d contended %0d drain %0d",
+           slice_event.acq,
+           slice_event.acq_shared,
+           slice_event.acq_contended,
+           slice_event.drain_grant
+           ));
     end
     item = expect_event.pop_front();
     if (slice_event.acq != item.acq || slice_event.acq_shared != item.acq_shared ||
@@ -1187,7 +1240,13 @@ module tb_qlock #(
     do begin
       addr = {$urandom, $urandom};
       addr[2:0] = 3'b000;
-    end while (set_of(addr) != set % Sets || locks.exists(addr) || used_addr.exists(addr));
+    end while (set_of(
+        addr
+    ) != set % Sets || locks.exists(
+        addr
+    ) || used_addr.exists(
+        addr
+    ));
     used_addr[addr] = 1'b1;
     return addr;
   endfunction
@@ -1196,10 +1255,16 @@ module tb_qlock #(
                                        int closures);
     logic [LockAddrW-1:0] key;
     key = key_of(addr);
-    if (!locks.exists(key) || locks[key].count != count || locks[key].group_size != group_size ||
-        locks[key].closures != closures) begin
-      fail($sformatf("test did not bring the model to c %0d, group size %0d, closures %0d",
-                     count, group_size, closures));
+    if (!locks.exists(
+            key
+        ) || locks[key].count != count || locks[key].group_size != group_size ||
+            locks[key].closures != closures) begin
+      fail($sformatf(
+           "test did not bring the model to c %0d, group size %0d, closures %0d",
+           count,
+           group_size,
+           closures
+           ));
     end
   endfunction
 
@@ -1207,7 +1272,9 @@ module tb_qlock #(
   // ways the home still counts as used, then release the probes
   task automatic probe_set(int set, int tile);
     logic [LockAddrW-1:0] probes[$];
-    while (ways_used(set % Sets) < Ways) begin
+    while (ways_used(
+        set % Sets
+    ) < Ways) begin
       probes.push_back(lock_in_set(set));
       acq(tile, probes.size() - 1, probes[$], 1'b0);
       drain(5);
@@ -1216,8 +1283,10 @@ module tb_qlock #(
     acq(tile, probes.size() - 1, probes[$], 1'b0);
     drain(5);
     foreach (probes[i]) begin
-      if (locks.exists(probes[i]) && locks[probes[i]].tail_valid &&
-          locks[probes[i]].tail_tile == tile && locks[probes[i]].tail_next == i) begin
+      if (locks.exists(
+              probes[i]
+          ) && locks[probes[i]].tail_valid && locks[probes[i]].tail_tile == tile &&
+              locks[probes[i]].tail_next == i) begin
         rel(tile, i, probes[i], 1'b0);
       end
     end
@@ -1709,7 +1778,7 @@ module tb_qlock #(
   task automatic test_rw_two_outputs();
     logic   [LockAddrW-1:0] a;
     logic   [LockAddrW-1:0] b;
-    logic   [LockAddrW-1:0] chain[4];
+    logic   [LockAddrW-1:0] chain         [4];
     longint                 stalls_before;
     a = lock_in_set(20);
     b = lock_in_set(21);
@@ -1783,8 +1852,8 @@ module tb_qlock #(
   endfunction
 
   task automatic test_rw_same_set();
-    cmg_req_flit_t first [$];
-    cmg_req_flit_t second[$];
+    cmg_req_flit_t first         [$];
+    cmg_req_flit_t second        [$];
     longint        drains_before;
 
     // one cycle apart, then two
@@ -1823,7 +1892,7 @@ module tb_qlock #(
   task automatic keep_case(int cause, int set);
     logic   [LockAddrW-1:0] kept;
     logic   [LockAddrW-1:0] other;
-    logic   [LockAddrW-1:0] fill [$];
+    logic   [LockAddrW-1:0] fill             [$];
     longint                 nacks_before;
     longint                 evictions_before;
     kept = lock_in_set(set);
@@ -1893,7 +1962,7 @@ module tb_qlock #(
   endtask
 
   task automatic test_rw_evict_idle();
-    logic [LockAddrW-1:0] held[Ways];
+    logic [LockAddrW-1:0] held  [Ways];
     logic [LockAddrW-1:0] fresh;
     for (int cause = 0; cause < 4; cause++) begin
       keep_case(cause, 30 + cause);
@@ -1942,7 +2011,7 @@ module tb_qlock #(
     logic [LockAddrW-1:0] a;
     logic [LockAddrW-1:0] b;
     logic [LockAddrW-1:0] c;
-    logic [LockAddrW-1:0] fill[$];
+    logic [LockAddrW-1:0] fill  [$];
     logic [LockAddrW-1:0] fresh;
     int                   last;
     last = Rounds % 2;
@@ -2115,8 +2184,8 @@ module tb_qlock #(
 
   // legal traffic from the tile model, on a few sets
   task automatic rw_random(int steps, int sets, int locks_per_set, int tiles, int shared_percent);
-    logic [LockAddrW-1:0] pool[$];
-    int                   held[$];
+    logic [LockAddrW-1:0] pool [$];
+    int                   held [$];
     int                   pick;
     tiles_on = 1'b1;
     for (int s = 0; s < sets; s++) begin
@@ -2130,8 +2199,16 @@ module tb_qlock #(
       @(negedge clk);
       tile_retries();
       if (outbox_total < 6 && $urandom_range(99) < 45) begin
-        void'(tile_acquire($urandom_range(tiles - 1), pool[$urandom_range(pool.size() - 1)],
-                           $urandom_range(99) < shared_percent));
+        void'(tile_acquire(
+            $urandom_range(
+                tiles - 1
+            ),
+            pool[$urandom_range(
+                pool.size()-1
+            )],
+            $urandom_range(
+                99) < shared_percent
+        ));
       end
       if ($urandom_range(99) < 35) begin
         held.delete();
@@ -2139,7 +2216,7 @@ module tb_qlock #(
           if (regs[i/NumNext][i%NumNext].state == RegHeld) held.push_back(i);
         end
         if (held.size() > 0) begin
-          pick = held[$urandom_range(held.size() - 1)];
+          pick = held[$urandom_range(held.size()-1)];
           tile_release(pick / NumNext, pick % NumNext);
         end
       end

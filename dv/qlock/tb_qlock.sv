@@ -1780,6 +1780,7 @@ module tb_qlock #(
     logic   [LockAddrW-1:0] b;
     logic   [LockAddrW-1:0] chain         [4];
     longint                 stalls_before;
+    int                     held_cycles;
     a = lock_in_set(20);
     b = lock_in_set(21);
     for (int i = 0; i < 4; i++) begin
@@ -1808,8 +1809,16 @@ module tb_qlock #(
     acq(13, 0, b, 1'b1);
     acq(14, 0, b, 1'b0);
     acq(15, 0, a, 1'b1);
-    repeat (40) @(posedge clk);
-    if (!(req_valid && !req_ready) || send_queue.size() == 0) begin
+    for (int i = 0; i < 4; i++) begin
+      acq(12, 4 + i, chain[i], 1'b0);
+      acq(13, 4 + i, chain[i], 1'b0);
+    end
+    held_cycles = 0;
+    for (int wait_cycle = 0; wait_cycle < 200 && held_cycles < 20; wait_cycle++) begin
+      @(posedge clk);
+      held_cycles = req_valid && !req_ready ? held_cycles + 1 : 0;
+    end
+    if (held_cycles < 20) begin
       fail("the input was not held with the forward queue full");
     end
     fwd_ready_percent = 100;

@@ -36,6 +36,9 @@ rtl/cmg_range_entries.sv
 rtl/cmg_range_home.sv
 rtl/cmg_slice_local.sv
 rtl/cmg_slice_merge.sv
+rtl/cmg_qlock_pkg.sv
+rtl/cmg_qlock_queue.sv
+rtl/cmg_qlock_decide.sv
 rtl/cmg_qlock_home.sv
 rtl/cmg_slice_dispatch.sv
 rtl/cmg_slice_events.sv

@@ -25,50 +25,27 @@ module cmg_qlock_home #(
 );
 
   import cmg_pkg::*;
+  import cmg_qlock_pkg::*;
 
   localparam int unsigned Sets = Cfg.lock_sets;
   localparam int unsigned Ways = Cfg.lock_ways;
   localparam int unsigned SetW = Sets > 1 ? $clog2(Sets) : 1;
-  localparam int unsigned WayW = Ways > 1 ? $clog2(Ways) : 1;
-  localparam int unsigned WordW = LockAddrW - 3;
+  localparam int unsigned WordW = LockWordW;
   // a sweep write clears one row of every 128-row bank of the table
   localparam int unsigned RamBankRows = 128;
   localparam int unsigned SweepRows = Sets < RamBankRows ? Sets : RamBankRows;
   localparam int unsigned SweepW = SweepRows > 1 ? $clog2(SweepRows) : 1;
-  localparam int unsigned OutDepth = 6;
-  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
-  localparam int unsigned InFlightW = OutCountW + 1;
+  localparam int unsigned FwdDepth = 10;
+  localparam int unsigned RspDepth = 6;
+  localparam int unsigned FwdCountW = $clog2(FwdDepth + 1);
+  localparam int unsigned RspCountW = $clog2(RspDepth + 1);
+  localparam int unsigned ClaimW = 5;
 
-  typedef struct packed {
-    logic               valid;
-    logic [WordW-1:0]   word;
-    logic               tail_valid;
-    logic [TileIdW-1:0] tail_tile;
-    logic [NextW-1:0]   tail_next;
-    logic               poisoned;
-  } entry_t;
-
+  typedef cmg_qlock_entry_t entry_t;
   typedef entry_t [Ways-1:0] set_t;
+  typedef cmg_qlock_op_t op_t;
 
   localparam int unsigned RowW = $bits(set_t);
-
-  typedef enum logic [2:0] {
-    OpAcq,
-    OpRel,
-    OpStat,
-    OpPurge,
-    OpOther
-  } op_e;
-
-  typedef struct packed {
-    op_e                op;
-    logic [TileIdW-1:0] src;
-    logic [TagW-1:0]    tag;
-    logic [WordW-1:0]   word;
-    logic               poison;
-    logic [StatW-1:0]   wait_cycles;
-    logic [SetW-1:0]    set;
-  } op_t;
 
   typedef struct packed {
     logic      marker;
@@ -79,10 +56,6 @@ module cmg_qlock_home #(
     logic      marker;
     rsp_flit_t flit;
   } rsp_entry_t;
-
-  function automatic logic is_table_op(op_e op);
-    return op == OpAcq || op == OpRel;
-  endfunction
 
   logic [TileIdW-1:0] home_tile;
 
@@ -107,30 +80,49 @@ module cmg_qlock_home #(
   assign init_done_o = !sweep_active_q;
 
   // input stage
-  logic          accept;
-  logic          room_q;
-  op_t           s0_op;
-  cmg_lock_req_t s0_payload;
+  logic                     accept;
+  logic                     fits;
+  logic          [     1:0] s0_fwd_slots;
+  logic          [     1:0] s0_rsp_slots;
+  op_t                      s0_op;
+  logic          [SetW-1:0] s0_set;
+  cmg_lock_req_t            s0_payload;
 
-  assign req_ready_o = !sweep_active_q && room_q;
-  assign accept = req_valid_i && req_ready_o;
   assign s0_payload = cmg_lock_req_t'(req_i.payload);
 
   always_comb begin
     unique case (req_i.hdr.mtype)
-      MsgAcq:   s0_op.op = OpAcq;
-      MsgRel:   s0_op.op = OpRel;
-      MsgStat:  s0_op.op = OpStat;
-      MsgPurge: s0_op.op = OpPurge;
-      default:  s0_op.op = OpOther;
+      MsgAcq:    s0_op.op = OpAcq;
+      MsgRel:    s0_op.op = OpRel;
+      MsgStat:   s0_op.op = OpStat;
+      MsgPurge:  s0_op.op = OpPurge;
+      MsgActive: s0_op.op = OpActive;
+      default:   s0_op.op = OpOther;
     endcase
     s0_op.src = req_i.hdr.src;
     s0_op.tag = req_i.hdr.tag;
     s0_op.word = s0_payload.lock_addr[LockAddrW-1:3];
+    s0_op.shared = s0_payload.shared;
     s0_op.poison = s0_payload.poison;
-    s0_op.wait_cycles = s0_payload.wait_cycles;
-    s0_op.set = SetW'(cmg_lock_set(Cfg, s0_payload.lock_addr));
+    s0_op.open = s0_payload.open;
+    s0_op.group_size = EntryGroupW'(s0_payload.group_size);
+    s0_op.drain_tile = s0_payload.drain_tile;
+    s0_op.drain_next = s0_payload.drain_next;
+    s0_set = SetW'(cmg_lock_set(Cfg, s0_payload.lock_addr));
   end
+
+  // The room flags come from registers, so the request's kind only picks one of them.
+  logic fwd_room_one_q;
+  logic fwd_room_two_q;
+  logic rsp_room_one_q;
+  logic rsp_room_two_q;
+
+  assign s0_fwd_slots = cmg_qlock_fwd_slots(s0_op.op, s0_op.shared);
+  assign s0_rsp_slots = cmg_qlock_rsp_slots(s0_op.op, s0_op.shared);
+  assign fits = (s0_fwd_slots == 2'd0 || (s0_fwd_slots == 2'd1 ? fwd_room_one_q : fwd_room_two_q))
+      && (s0_rsp_slots == 2'd0 || (s0_rsp_slots == 2'd1 ? rsp_room_one_q : rsp_room_two_q));
+  assign req_ready_o = !sweep_active_q && fits;
+  assign accept = req_valid_i && req_ready_o;
 
   // lock table
   logic            ram_we;
@@ -144,8 +136,8 @@ module cmg_qlock_home #(
   ) u_table (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .re_i          (accept && is_table_op(s0_op.op)),
-      .raddr_i       (s0_op.set),
+      .re_i          (accept && cmg_qlock_table_op(s0_op.op)),
+      .raddr_i       (s0_set),
       .rdata_o       (ram_rdata),
       .we_i          (ram_we),
       .we_all_banks_i(sweep_active_q),
@@ -155,8 +147,10 @@ module cmg_qlock_home #(
   );
 
   // read stage
-  logic s1_valid_q;
-  op_t  s1_q;
+  logic             s1_valid_q;
+  op_t              s1_q;
+  logic [ SetW-1:0] s1_set_q;
+  logic [StatW-1:0] s1_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -169,20 +163,24 @@ module cmg_qlock_home #(
   always_ff @(posedge clk_i) begin
     if (accept) begin
       s1_q <= s0_op;
+      s1_set_q <= s0_set;
+      s1_wait_q <= s0_payload.wait_cycles;
     end
   end
 
   // decide stage and bypass registers
-  logic            s2_valid_q;
-  op_t             s2_q;
-  set_t            s2_stored_q;
-  logic            s2_from_w1_q;
-  logic            s2_from_w2_q;
-  logic            w1_valid_q;
-  logic [SetW-1:0] w1_set_q;
-  set_t            w1_data_q;
-  set_t            w2_data_q;
-  set_t            next_set;
+  logic             s2_valid_q;
+  op_t              s2_q;
+  logic [ SetW-1:0] s2_set_q;
+  logic [StatW-1:0] s2_wait_q;
+  set_t             s2_stored_q;
+  logic             s2_from_w1_q;
+  logic             s2_from_w2_q;
+  logic             w1_valid_q;
+  logic [ SetW-1:0] w1_set_q;
+  set_t             w1_data_q;
+  set_t             w2_data_q;
+  set_t             next_set;
 
   // The table returns the old row when it is written at the read edge, so the
   // results of the two operations ahead are bypassed from registers.
@@ -194,42 +192,25 @@ module cmg_qlock_home #(
       w1_valid_q   <= 1'b0;
     end else begin
       s2_valid_q   <= s1_valid_q;
-      s2_from_w1_q <= s2_valid_q && is_table_op(s2_q.op) && s2_q.set == s1_q.set;
-      s2_from_w2_q <= w1_valid_q && w1_set_q == s1_q.set;
-      w1_valid_q   <= s2_valid_q && is_table_op(s2_q.op);
+      s2_from_w1_q <= s2_valid_q && cmg_qlock_table_op(s2_q.op) && s2_set_q == s1_set_q;
+      s2_from_w2_q <= w1_valid_q && w1_set_q == s1_set_q;
+      w1_valid_q   <= s2_valid_q && cmg_qlock_table_op(s2_q.op);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
       s2_q <= s1_q;
+      s2_set_q <= s1_set_q;
+      s2_wait_q <= s1_wait_q;
       s2_stored_q <= set_t'(ram_rdata);
     end
-    w1_set_q  <= s2_q.set;
+    w1_set_q  <= s2_set_q;
     w1_data_q <= next_set;
     w2_data_q <= w1_data_q;
   end
 
-  // decide stage
-  set_t                current;
-  logic     [Ways-1:0] hit;
-  logic     [Ways-1:0] free;
-  logic     [Ways-1:0] evictable;
-  logic     [WayW-1:0] hit_way;
-  logic     [WayW-1:0] free_way;
-  logic     [WayW-1:0] evict_way;
-  logic     [WayW-1:0] alloc_way;
-  logic                tail_is_src;
-  logic                table_write;
-  logic                fwd_push;
-  logic                rsp_push;
-  logic                marker_push;
-  logic                evict;
-  logic                count_acq;
-  logic                count_contended;
-  logic                count_wait;
-  cmg_msg_e            rsp_type;
-  logic                rsp_poison;
+  set_t current;
 
   always_comb begin
     if (s2_from_w1_q) begin
@@ -241,108 +222,48 @@ module cmg_qlock_home #(
     end
   end
 
-  always_comb begin
-    for (int unsigned way = 0; way < Ways; way++) begin
-      hit[way] = current[way].valid && current[way].word == s2_q.word;
-      free[way] = !current[way].valid;
-      evictable[way] = current[way].valid && current[way].poisoned && !current[way].tail_valid;
-    end
-  end
+  // decide
+  logic                  table_write;
+  logic      [      1:0] fwd_push;
+  logic      [      1:0] rsp_push;
+  fwd_flit_t [      1:0] fwd_flit;
+  rsp_flit_t [      1:0] rsp_flit;
+  logic                  marker_push;
+  logic                  evict;
+  logic      [WordW-1:0] evict_word;
+  logic                  count_acq;
+  logic                  count_shared;
+  logic                  count_contended;
+  logic                  count_drain;
+  logic                  count_wait;
 
-  // first set bit of each way vector
-  always_comb begin
-    hit_way   = '0;
-    free_way  = '0;
-    evict_way = '0;
-    for (int way = Ways - 1; way >= 0; way--) begin
-      if (hit[way]) begin
-        hit_way = WayW'(way);
-      end
-      if (free[way]) begin
-        free_way = WayW'(way);
-      end
-      if (evictable[way]) begin
-        evict_way = WayW'(way);
-      end
-    end
-  end
-
-  assign alloc_way = |free ? free_way : evict_way;
-  assign tail_is_src = current[hit_way].tail_valid &&
-      current[hit_way].tail_tile == s2_q.src &&
-      current[hit_way].tail_next == s2_q.tag[NextW-1:0];
-
-  always_comb begin
-    next_set = current;
-    table_write = 1'b0;
-    fwd_push = 1'b0;
-    rsp_push = 1'b0;
-    marker_push = 1'b0;
-    evict = 1'b0;
-    count_acq = 1'b0;
-    count_contended = 1'b0;
-    count_wait = 1'b0;
-    rsp_type = MsgGrant;
-    rsp_poison = 1'b0;
-
-    if (s2_valid_q) begin
-      unique case (s2_q.op)
-        OpAcq: begin
-          if (|hit) begin
-            count_acq   = 1'b1;
-            table_write = 1'b1;
-            if (current[hit_way].tail_valid) begin
-              fwd_push = 1'b1;
-              count_contended = 1'b1;
-            end else begin
-              rsp_push   = 1'b1;
-              rsp_poison = current[hit_way].poisoned;
-            end
-            next_set[hit_way].tail_valid = 1'b1;
-            next_set[hit_way].tail_tile  = s2_q.src;
-            next_set[hit_way].tail_next  = s2_q.tag[NextW-1:0];
-            next_set[hit_way].poisoned   = 1'b0;
-          end else if (|free || |evictable) begin
-            count_acq = 1'b1;
-            table_write = 1'b1;
-            rsp_push = 1'b1;
-            evict = !(|free);
-            next_set[alloc_way].valid = 1'b1;
-            next_set[alloc_way].word = s2_q.word;
-            next_set[alloc_way].tail_valid = 1'b1;
-            next_set[alloc_way].tail_tile = s2_q.src;
-            next_set[alloc_way].tail_next = s2_q.tag[NextW-1:0];
-            next_set[alloc_way].poisoned = 1'b0;
-          end else begin
-            rsp_push = 1'b1;
-            rsp_type = MsgNack;
-          end
-        end
-        OpRel: begin
-          // a release from anyone but TAIL crosses a FWD to it and is dropped
-          if (|hit && tail_is_src) begin
-            table_write = 1'b1;
-            rsp_push = 1'b1;
-            rsp_type = MsgRelDone;
-            if (s2_q.poison) begin
-              next_set[hit_way].tail_valid = 1'b0;
-              next_set[hit_way].poisoned   = 1'b1;
-            end else begin
-              next_set[hit_way] = '0;
-            end
-          end
-        end
-        OpStat: begin
-          count_wait = 1'b1;
-        end
-        OpPurge: begin
-          marker_push = 1'b1;
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
+  cmg_qlock_decide #(
+      .Cfg       (Cfg),
+      .Ways      (Ways),
+      .fwd_flit_t(fwd_flit_t),
+      .rsp_flit_t(rsp_flit_t)
+  ) u_decide (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .home_tile_i      (home_tile),
+      .valid_i          (s2_valid_q),
+      .op_i             (s2_q),
+      .current_i        (current),
+      .next_set_o       (next_set),
+      .table_write_o    (table_write),
+      .fwd_push_o       (fwd_push),
+      .fwd_o            (fwd_flit),
+      .rsp_push_o       (rsp_push),
+      .rsp_o            (rsp_flit),
+      .marker_o         (marker_push),
+      .evict_o          (evict),
+      .evict_word_o     (evict_word),
+      .count_acq_o      (count_acq),
+      .count_shared_o   (count_shared),
+      .count_contended_o(count_contended),
+      .count_drain_o    (count_drain),
+      .count_wait_o     (count_wait)
+  );
 
   // table write port, shared with the sweep
   always_comb begin
@@ -352,84 +273,59 @@ module cmg_qlock_home #(
       ram_wdata = '0;
     end else begin
       ram_we = table_write;
-      ram_waddr = s2_q.set;
+      ram_waddr = s2_set_q;
       ram_wdata = next_set;
     end
   end
 
-  // output flits
-  fwd_flit_t  fwd_flit;
-  rsp_flit_t  rsp_flit;
-  cmg_fwd_t   fwd_payload;
-  cmg_rsp_t   rsp_payload;
-  fwd_entry_t fwd_entry;
-  rsp_entry_t rsp_entry;
-
-  always_comb begin
-    fwd_payload = '0;
-    fwd_payload.succ_tile = s2_q.src;
-    fwd_payload.succ_next = s2_q.tag[NextW-1:0];
-    fwd_flit = '0;
-    fwd_flit.hdr.mtype = MsgFwd;
-    fwd_flit.hdr.dst = cmg_tile_node(Cfg, current[hit_way].tail_tile);
-    fwd_flit.hdr.src = home_tile;
-    fwd_flit.hdr.tag = TagW'(current[hit_way].tail_next);
-    fwd_flit.payload = fwd_payload;
-
-    rsp_payload = '0;
-    rsp_payload.status = StOk;
-    rsp_payload.poison = rsp_poison;
-    rsp_flit = '0;
-    rsp_flit.hdr.mtype = rsp_type;
-    rsp_flit.hdr.dst = cmg_tile_node(Cfg, s2_q.src);
-    rsp_flit.hdr.src = home_tile;
-    rsp_flit.hdr.tag = s2_q.tag;
-    rsp_flit.payload = rsp_payload;
-
-    fwd_entry.marker = marker_push;
-    fwd_entry.flit = fwd_flit;
-    rsp_entry.marker = marker_push;
-    rsp_entry.flit = rsp_flit;
-  end
-
-  // output queues
-  logic                       fwd_queue_ready;
+  // output queues, with a PURGE marker in lane 0 of both
+  fwd_entry_t [          1:0] fwd_entry;
+  rsp_entry_t [          1:0] rsp_entry;
+  logic       [          1:0] fwd_lanes;
+  logic       [          1:0] rsp_lanes;
   logic                       fwd_head_valid;
   logic                       fwd_pop;
   fwd_entry_t                 fwd_head;
-  logic       [OutCountW-1:0] fwd_count;
-  logic                       rsp_queue_ready;
+  logic       [FwdCountW-1:0] fwd_count;
   logic                       rsp_head_valid;
   logic                       rsp_pop;
   rsp_entry_t                 rsp_head;
-  logic       [OutCountW-1:0] rsp_count;
+  logic       [RspCountW-1:0] rsp_count;
 
-  cmg_fifo #(
-      .Depth (OutDepth),
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      fwd_entry[lane].marker = lane == 0 && marker_push;
+      fwd_entry[lane].flit   = fwd_flit[lane];
+      rsp_entry[lane].marker = lane == 0 && marker_push;
+      rsp_entry[lane].flit   = rsp_flit[lane];
+    end
+  end
+
+  assign fwd_lanes = fwd_push | {1'b0, marker_push};
+  assign rsp_lanes = rsp_push | {1'b0, marker_push};
+
+  cmg_qlock_queue #(
+      .Depth (FwdDepth),
       .data_t(fwd_entry_t)
   ) u_fwd_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (fwd_push || marker_push),
-      .in_ready_o (fwd_queue_ready),
-      .in_data_i  (fwd_entry),
+      .push_i     (fwd_lanes),
+      .data_i     (fwd_entry),
       .out_valid_o(fwd_head_valid),
       .out_ready_i(fwd_pop),
       .out_data_o (fwd_head),
       .count_o    (fwd_count)
   );
 
-  cmg_fifo #(
-      .Depth (OutDepth),
+  cmg_qlock_queue #(
+      .Depth (RspDepth),
       .data_t(rsp_entry_t)
   ) u_rsp_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (rsp_push || marker_push),
-      .in_ready_o (rsp_queue_ready),
-      .in_data_i  (rsp_entry),
+      .push_i     (rsp_lanes),
+      .data_i     (rsp_entry),
       .out_valid_o(rsp_head_valid),
       .out_ready_i(rsp_pop),
       .out_data_o (rsp_head),
@@ -444,22 +340,35 @@ module cmg_qlock_home #(
   assign rsp_o = rsp_head.flit;
   assign rsp_pop = rsp_head.marker || rsp_ready_i;
 
-  // Every accepted operation holds a slot in both queues until it leaves the
-  // decide stage. The room flag is taken from registers one cycle early so the
-  // NI ready does not reach the table read address.
-  logic [InFlightW-1:0] in_flight;
-  logic [InFlightW-1:0] fwd_claimed;
-  logic [InFlightW-1:0] rsp_claimed;
+  // Every accepted request holds the slots of its kind in both queues until it
+  // leaves the decide stage. The flags are registered one cycle early so the NI
+  // ready does not reach the table read address, which is why the request
+  // accepted in that cycle is counted as well.
+  logic [ClaimW-1:0] fwd_claimed;
+  logic [ClaimW-1:0] rsp_claimed;
 
-  assign in_flight   = InFlightW'(s1_valid_q) + InFlightW'(s2_valid_q);
-  assign fwd_claimed = in_flight + InFlightW'(fwd_count);
-  assign rsp_claimed = in_flight + InFlightW'(rsp_count);
+  assign fwd_claimed = ClaimW'(fwd_count) + (s1_valid_q ? ClaimW'(cmg_qlock_fwd_slots(
+      s1_q.op, s1_q.shared
+  )) : '0) + (s2_valid_q ? ClaimW'(cmg_qlock_fwd_slots(
+      s2_q.op, s2_q.shared
+  )) : '0) + (accept ? ClaimW'(s0_fwd_slots) : '0);
+  assign rsp_claimed = ClaimW'(rsp_count) + (s1_valid_q ? ClaimW'(cmg_qlock_rsp_slots(
+      s1_q.op, s1_q.shared
+  )) : '0) + (s2_valid_q ? ClaimW'(cmg_qlock_rsp_slots(
+      s2_q.op, s2_q.shared
+  )) : '0) + (accept ? ClaimW'(s0_rsp_slots) : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      room_q <= 1'b0;
+      fwd_room_one_q <= 1'b0;
+      fwd_room_two_q <= 1'b0;
+      rsp_room_one_q <= 1'b0;
+      rsp_room_two_q <= 1'b0;
     end else begin
-      room_q <= fwd_claimed <= InFlightW'(OutDepth - 2) && rsp_claimed <= InFlightW'(OutDepth - 2);
+      fwd_room_one_q <= fwd_claimed <= ClaimW'(FwdDepth - 1);
+      fwd_room_two_q <= fwd_claimed <= ClaimW'(FwdDepth - 2);
+      rsp_room_one_q <= rsp_claimed <= ClaimW'(RspDepth - 1);
+      rsp_room_two_q <= rsp_claimed <= ClaimW'(RspDepth - 2);
     end
   end
 
@@ -495,9 +404,11 @@ module cmg_qlock_home #(
     end else begin
       event_q <= '0;
       event_q.acq <= count_acq;
+      event_q.acq_shared <= count_shared;
       event_q.acq_contended <= count_contended;
+      event_q.drain_grant <= count_drain;
       event_q.wait_valid[WaitSrcQlock] <= count_wait;
-      event_q.wait_cycles[WaitSrcQlock] <= count_wait ? s2_q.wait_cycles : '0;
+      event_q.wait_cycles[WaitSrcQlock] <= count_wait ? s2_wait_q : '0;
       err_valid_q <= evict;
     end
   end
@@ -507,7 +418,7 @@ module cmg_qlock_home #(
       err_q.code  <= ErrPoisonEvicted;
       err_q.tile  <= s2_q.src;
       err_q.slice <= slice_id_i;
-      err_q.addr  <= {current[evict_way].word, 3'b000};
+      err_q.addr  <= {evict_word, 3'b000};
     end
   end
 
@@ -522,37 +433,18 @@ module cmg_qlock_home #(
     else $fatal(1, "lock_sets must be a power of two from 2 to 256, and lock_ways at least 1");
   end
 
-  logic decide_checks;
+  logic [ClaimW-1:0] fwd_held;
+  logic [ClaimW-1:0] rsp_held;
 
-  assign decide_checks = s2_valid_q && is_table_op(s2_q.op);
-
-  for (genvar first = 0; first < Ways; first++) begin : gen_way_checks
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        decide_checks |-> !next_set[first].valid || next_set[first].poisoned ||
-        next_set[first].tail_valid)
-    else $error("valid unpoisoned lock entry without TAIL");
-
-    for (genvar second = first + 1; second < Ways; second++) begin : gen_pair
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          decide_checks |-> !(next_set[first].valid && next_set[second].valid &&
-          next_set[first].word == next_set[second].word))
-      else $error("two ways hold one lock address");
-    end
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hit) || !decide_checks)
-  else $error("lock address found in two ways");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !room_q |-> !accept)
-  else $error("request accepted while the input is stalled");
+  assign fwd_held = fwd_claimed - (accept ? ClaimW'(s0_fwd_slots) : '0);
+  assign rsp_held = rsp_claimed - (accept ? ClaimW'(s0_rsp_slots) : '0);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fwd_push || marker_push |-> fwd_queue_ready)
-  else $error("forward queue overflow");
+      fwd_held <= ClaimW'(FwdDepth) && rsp_held <= ClaimW'(RspDepth))
+  else $error("output slots held beyond the queue depth");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rsp_push || marker_push |-> rsp_queue_ready)
-  else $error("response queue overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> fits)
+  else $error("request accepted without room for its answers");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_active_q |-> !s1_valid_q &&
       !s2_valid_q)

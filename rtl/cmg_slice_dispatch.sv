@@ -46,7 +46,7 @@ module cmg_slice_dispatch #(
   always_comb begin
     target = '0;
     unique case (req_i.hdr.mtype)
-      MsgAcq, MsgRel, MsgStat: begin
+      MsgAcq, MsgRel, MsgStat, MsgActive: begin
         target[QueueQlock] = 1'b1;
       end
       MsgRangeItem, MsgRangeBegin, MsgRangeEnd: begin

@@ -39,16 +39,18 @@ bind cmg_qlock_home cmg_cover_qlock_home u_cov_qlock_home (
     .decide(s2_valid_q),
     .bypass_first(s2_from_w1_q),
     .bypass_second(s2_from_w2_q),
-    .acq_hit_free_tail(s2_q.op == OpAcq && |hit && !current[hit_way].tail_valid),
-    .acq_hit_tail(s2_q.op == OpAcq && |hit && current[hit_way].tail_valid),
-    .acq_alloc_free(s2_q.op == OpAcq && !(|hit) && |free),
-    .acq_alloc_evict(s2_q.op == OpAcq && !(|hit) && !(|free) && |evictable),
-    .acq_nack(s2_q.op == OpAcq && !(|hit) && !(|free) && !(|evictable)),
-    .rel_from_tail(s2_q.op == OpRel && |hit && tail_is_src),
-    .rel_dropped(s2_q.op == OpRel && !(|hit && tail_is_src)),
+    .acq_hit_free_tail(s2_q.op == OpAcq && |u_decide.hit && !u_decide.entry.tail_valid),
+    .acq_hit_tail(s2_q.op == OpAcq && |u_decide.hit && u_decide.entry.tail_valid),
+    .acq_alloc_free(s2_q.op == OpAcq && !(|u_decide.hit) && |u_decide.free),
+    .acq_alloc_evict(s2_q.op == OpAcq && !(|u_decide.hit) && !(|u_decide.free) &&
+                     |u_decide.evictable),
+    .acq_nack(s2_q.op == OpAcq && !(|u_decide.hit) && !(|u_decide.free) &&
+              !(|u_decide.evictable)),
+    .rel_from_tail(s2_q.op == OpRel && |u_decide.hit && u_decide.tail_is_src),
+    .rel_dropped(s2_q.op == OpRel && !(|u_decide.hit && u_decide.tail_is_src)),
     .rel_poison(s2_q.poison),
-    .poisoned_grant   (s2_q.op == OpAcq && |hit && !current[hit_way].tail_valid &&
-                       current[hit_way].poisoned)
+    .poisoned_grant   (s2_q.op == OpAcq && |u_decide.hit && !u_decide.entry.tail_valid &&
+                       u_decide.entry.poisoned)
 );
 
 bind cmg_agent_window cmg_cover_window u_cov_window (

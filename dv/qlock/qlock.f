@@ -3,6 +3,9 @@ rtl/cmg_pkg.sv
 rtl/cmg_fifo.sv
 rtl/cmg_ram_1r1w.sv
 dv/macros/fakeregfile_128x64.sv
+rtl/cmg_qlock_pkg.sv
+rtl/cmg_qlock_queue.sv
+rtl/cmg_qlock_decide.sv
 rtl/cmg_qlock_home.sv
 rtl/cmg_amo_pkg.sv
 rtl/cmg_secded_enc.sv

@@ -1,30 +1,26 @@
 module cmg_qlock_home_props
   import cmg_pkg::*;
+  import cmg_qlock_pkg::*;
 #(
     parameter cmg_cfg_t Cfg = CmgCfgSmall,
     parameter int unsigned Ways = 4,
-    parameter int unsigned EntryW = 49,
-    parameter int unsigned WordW = LockAddrW - 3,
-    parameter type set_t = logic [Ways*EntryW-1:0],
-    parameter type fwd_flit_t = cmg_fwd_flit_t
+    parameter type fwd_flit_t = cmg_fwd_flit_t,
+    parameter type rsp_flit_t = cmg_rsp_flit_t
 ) (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input logic                    s2_valid_q,
-    input logic      [        2:0] s2_op,
-    input logic      [  WordW-1:0] s2_word,
-    input logic      [TileIdW-1:0] s2_src,
-    input logic      [   TagW-1:0] s2_tag,
-    input set_t                    current,
-    input logic                    fwd_push,
-    input logic                    rsp_push,
-    input cmg_msg_e                rsp_type,
-    input fwd_flit_t               fwd_flit
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        s2_valid_q,
+    input cmg_qlock_op_t               s2_op,
+    input cmg_qlock_entry_t [Ways-1:0] current,
+    input logic             [Ways-1:0] hit,
+    input cmg_qlock_entry_t            entry_before,
+    input cmg_qlock_entry_t            entry_after,
+    input logic                        taken,
+    input logic             [     1:0] fwd_push,
+    input fwd_flit_t        [     1:0] fwd_flit,
+    input logic             [     1:0] rsp_push,
+    input rsp_flit_t        [     1:0] rsp_flit
 );
-
-  // codes of the home's op_e
-  localparam logic [2:0] OpAcq = 3'd0;
-  localparam logic [2:0] OpRel = 3'd1;
 
   typedef struct packed {
     logic [TileIdW-1:0] tile;
@@ -33,20 +29,28 @@ module cmg_qlock_home_props
 
   logic decide_acq;
   logic decide_table;
-  logic taken;
+  logic rel_writer;
+  logic rel_reader;
   logic duplicate;
+  logic home_grant;
+  logic grant_shared;
+  cmg_rsp_t grant_payload;
 
-  assign decide_acq = s2_valid_q && s2_op == OpAcq;
-  assign decide_table = s2_valid_q && (s2_op == OpAcq || s2_op == OpRel);
-  assign taken = decide_acq && (fwd_push || (rsp_push && rsp_type == MsgGrant));
+  assign decide_acq = s2_valid_q && s2_op.op == OpAcq;
+  assign decide_table = s2_valid_q && cmg_qlock_table_op(s2_op.op);
+  assign rel_writer = s2_valid_q && s2_op.op == OpRel && !s2_op.shared;
+  assign rel_reader = s2_valid_q && s2_op.op == OpRel && s2_op.shared;
+  assign home_grant = decide_acq && rsp_push[0] && rsp_flit[0].hdr.mtype == MsgGrant;
+  assign grant_shared = s2_op.shared;
+  assign grant_payload = cmg_rsp_t'(rsp_flit[0].payload);
 
   // two valid ways of the decided set holding one lock word
   always_comb begin
     duplicate = 1'b0;
     for (int first = 0; first < Ways; first++) begin
       for (int second = first + 1; second < Ways; second++) begin
-        if (current[first*EntryW+EntryW-1] && current[second*EntryW+EntryW-1]
-            && current[first*EntryW+EntryW-2-:WordW] == current[second*EntryW+EntryW-2-:WordW]) begin
+        if (current[first].valid && current[second].valid &&
+            current[first].word == current[second].word) begin
           duplicate = 1'b1;
         end
       end
@@ -54,13 +58,13 @@ module cmg_qlock_home_props
   end
 
   // last ACQ taken per lock word
-  taker_t last_taken[logic [WordW-1:0]];
+  taker_t last_taken[logic [LockWordW-1:0]];
   logic expect_known;
   taker_t expect_taker;
 
   always_comb begin
-    expect_known = last_taken.exists(s2_word) != 0;
-    expect_taker = expect_known ? last_taken[s2_word] : '0;
+    expect_known = last_taken.exists(s2_op.word) != 0;
+    expect_taker = expect_known ? last_taken[s2_op.word] : '0;
   end
 
   // an associative array cannot take a nonblocking write; the assertions
@@ -69,7 +73,7 @@ module cmg_qlock_home_props
     if (!rst_ni) begin
       last_taken.delete();
     end else if (taken) begin
-      last_taken[s2_word] = '{tile: s2_src, next: s2_tag[NextW-1:0]};
+      last_taken[s2_op.word] = '{tile: s2_op.src, next: s2_op.tag[NextW-1:0]};
     end
   end
 
@@ -77,39 +81,59 @@ module cmg_qlock_home_props
   else $error("two entries, so two TAILs, for one lock word");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   s2_valid_q && s2_op == OpRel |-> !fwd_push && !(rsp_push && rsp_type == MsgGrant))
-  else $error("a REL produced a GRANT or a FWD");
+      rel_writer |-> fwd_push == '0 && !(rsp_push[0] && rsp_flit[0].hdr.mtype == MsgGrant) &&
+      !rsp_push[1])
+  else $error("a writer's REL produced a GRANT or a FWD");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) decide_acq && fwd_push |-> expect_known)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rel_reader || (s2_valid_q && s2_op.op == OpActive) |-> fwd_push == '0 &&
+      !(rsp_push[0] && rsp_flit[0].hdr.mtype == MsgGrant) &&
+      (!rsp_push[1] || (entry_before.drain_valid || s2_op.op == OpActive)))
+  else $error("a reader's REL or an ACTIVE produced more than the drain grant");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) decide_acq && fwd_push[0] |-> expect_known)
   else $error("FWD for a lock with no ACQ taken before it");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   decide_acq && fwd_push && expect_known
-                   |-> fwd_flit.hdr.dst == cmg_tile_node(
+      decide_acq && fwd_push[0] && expect_known |-> fwd_flit[0].hdr.dst == cmg_tile_node(
       Cfg, expect_taker.tile
-  ) && fwd_flit.hdr.tag == TagW'(expect_taker.next))
+  ) && fwd_flit[0].hdr.tag == TagW'(expect_taker.next))
   else $error("FWD does not name the ACQ taken before it");
+
+  // a writer alone, and readers of one group only
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      home_grant && !grant_shared |-> entry_after.count == '0 && !entry_after.known_active)
+  else $error("home granted a writer while readers may hold");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      home_grant && grant_shared |-> !entry_before.drain_valid &&
+      !(entry_before.tail_valid && !entry_before.tail_shared))
+  else $error("home granted a reader behind a writer");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      home_grant && grant_shared && |hit |-> grant_payload.poison ==
+      entry_before.poisoned)
+  else $error("home grant to a reader does not carry the entry's poison");
 
 endmodule
 
 bind cmg_qlock_home cmg_qlock_home_props #(
     .Cfg       (Cfg),
-    .Ways      ($bits(set_t) / $bits(entry_t)),
-    .EntryW    ($bits(entry_t)),
-    .WordW     (WordW),
-    .set_t     (set_t),
-    .fwd_flit_t(fwd_flit_t)
+    .Ways      (Ways),
+    .fwd_flit_t(fwd_flit_t),
+    .rsp_flit_t(rsp_flit_t)
 ) u_props (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .s2_valid_q(s2_valid_q),
-    .s2_op     (3'(s2_q.op)),
-    .s2_word   (s2_q.word),
-    .s2_src    (s2_q.src),
-    .s2_tag    (s2_q.tag),
-    .current   (current),
-    .fwd_push  (fwd_push),
-    .rsp_push  (rsp_push),
-    .rsp_type  (rsp_type),
-    .fwd_flit  (fwd_flit)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .s2_valid_q  (s2_valid_q),
+    .s2_op       (s2_q),
+    .current     (current),
+    .hit         (u_decide.hit),
+    .entry_before(u_decide.entry),
+    .entry_after (|u_decide.hit ? next_set[u_decide.hit_way] : next_set[u_decide.alloc_way]),
+    .taken       (count_acq),
+    .fwd_push    (fwd_push),
+    .fwd_flit    (fwd_flit),
+    .rsp_push    (rsp_push),
+    .rsp_flit    (rsp_flit)
 );

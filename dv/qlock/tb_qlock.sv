@@ -526,6 +526,7 @@ module tb_qlock #(
 
   send_item_t    send_queue        [    $];
   cmg_req_flit_t outbox            [Tiles] [$];
+  longint        outbox_due        [Tiles] [$];
   int            outbox_total;
   int            next_gap;
   int            gap_percent;
@@ -594,11 +595,14 @@ module tb_qlock #(
   // tiles with queued messages take turns at random, each tile's messages in order
   function automatic bit pick_outbox(output cmg_req_flit_t flit);
     int ready_tiles[$];
+    int pick;
     for (int tile = 0; tile < Tiles; tile++) begin
-      if (outbox[tile].size() > 0) ready_tiles.push_back(tile);
+      if (outbox[tile].size() > 0 && outbox_due[tile][0] <= cycle) ready_tiles.push_back(tile);
     end
     if (ready_tiles.size() == 0) return 1'b0;
-    flit = outbox[ready_tiles[$urandom_range(ready_tiles.size()-1)]].pop_front();
+    pick = ready_tiles[$urandom_range(ready_tiles.size()-1)];
+    flit = outbox[pick].pop_front();
+    void'(outbox_due[pick].pop_front());
     outbox_total--;
     return 1'b1;
   endfunction
@@ -670,8 +674,15 @@ module tb_qlock #(
   longint    tile_grants;
   longint    tile_nacks;
 
+  // some messages are slowed down on their way, an ACTIVE more often than the others, so that
+  // releases and acquires overtake it
   function automatic void tile_send(int tile, cmg_req_flit_t flit);
+    int delay;
+    delay = 0;
+    if (flit.hdr.mtype == MsgActive && $urandom_range(99) < 50) delay = $urandom_range(80);
+    else if ($urandom_range(99) < 10) delay = $urandom_range(30);
     outbox[tile].push_back(flit);
+    outbox_due[tile].push_back(cycle + delay);
     outbox_total++;
   endfunction
 

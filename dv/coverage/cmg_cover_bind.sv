@@ -33,7 +33,9 @@ bind cmg_agent_next cmg_cover_next u_cov_next (
     .rel_clears_poison(rel_fire_i && rel_clear_i && regs_q[rel_index_i].poison)
 );
 
-bind cmg_qlock_home cmg_cover_qlock_home u_cov_qlock_home (
+bind cmg_qlock_home cmg_cover_qlock_home #(
+    .Ways(Ways)
+) u_cov_qlock_home (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .decide(s2_valid_q),
@@ -46,11 +48,27 @@ bind cmg_qlock_home cmg_cover_qlock_home u_cov_qlock_home (
                      |u_decide.evictable),
     .acq_nack(s2_q.op == OpAcq && !(|u_decide.hit) && !(|u_decide.free) &&
               !(|u_decide.evictable)),
-    .rel_from_tail(s2_q.op == OpRel && |u_decide.hit && u_decide.tail_is_src),
-    .rel_dropped(s2_q.op == OpRel && !(|u_decide.hit && u_decide.tail_is_src)),
+    .rel_from_tail(s2_q.op == OpRel && !s2_q.shared && |u_decide.hit && u_decide.tail_is_src),
+    .rel_dropped(s2_q.op == OpRel && !s2_q.shared && !(|u_decide.hit && u_decide.tail_is_src)),
     .rel_poison(s2_q.poison),
-    .poisoned_grant   (s2_q.op == OpAcq && |u_decide.hit && !u_decide.entry.tail_valid &&
-                       u_decide.entry.poisoned)
+    .poisoned_grant(s2_q.op == OpAcq && |u_decide.hit && !u_decide.entry.tail_valid &&
+                    u_decide.entry.poisoned),
+    .op(s2_q),
+    .current(current),
+    .hit(u_decide.hit),
+    .stored(s2_stored_q[u_decide.hit_way]),
+    .entry(u_decide.entry),
+    .updated(u_decide.updated),
+    .lower_size(u_decide.lower_size),
+    .from_leader(u_decide.from_leader),
+    .rule7(u_decide.rule7),
+    .idle_after(u_decide.idle_after),
+    .fwd_push(fwd_push),
+    .rsp_push(rsp_push),
+    .link_only(u_decide.link_only),
+    .input_held_two(req_valid_i && !req_ready_o && !sweep_active_q &&
+                    ((s0_fwd_slots == 2'd2 && fwd_room_one_q && !fwd_room_two_q) ||
+                     (s0_rsp_slots == 2'd2 && rsp_room_one_q && !rsp_room_two_q)))
 );
 
 bind cmg_agent_window cmg_cover_window u_cov_window (

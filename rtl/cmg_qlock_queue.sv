@@ -79,6 +79,10 @@ module cmg_qlock_queue #(
   else $error("fill level beyond depth");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_ptr_q <= LastSlot && read_ptr_q <= LastSlot)
+  else $error("queue pointer beyond the last slot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && !out_ready_i |=> out_valid_o && $stable(
       out_data_o
   ))

@@ -129,7 +129,7 @@ bind cmg_qlock_home cmg_qlock_home_props #(
     .s2_op       (s2_q),
     .current     (current),
     .hit         (u_decide.hit),
-    .entry_before(u_decide.entry),
+    .entry_before(|u_decide.hit ? u_decide.entry : '0),
     .entry_after (|u_decide.hit ? next_set[u_decide.hit_way] : next_set[u_decide.alloc_way]),
     .taken       (count_acq),
     .fwd_push    (fwd_push),

@@ -52,6 +52,7 @@ module cmg_agent_core
 );
 
   logic      [ LockAddrW-1:0]                acq_addr;
+  logic                                      acq_shared;
   logic      [   WindowW-1:0]                acq_window;
   logic                                      acq_beat;
   logic                                      acq_fire;
@@ -100,6 +101,7 @@ module cmg_agent_core
   logic                                      grant_valid;
   logic      [   WindowW-1:0]                grant_window;
   logic                                      grant_poison;
+  logic                                      grant_shared;
   logic                                      release_all;
   logic                                      next_busy;
 
@@ -139,6 +141,7 @@ module cmg_agent_core
       .wait_held_o       (wait_held_o),
       .irq_o             (irq_o),
       .acq_addr_o        (acq_addr),
+      .acq_shared_o      (acq_shared),
       .acq_window_o      (acq_window),
       .acq_beat_o        (acq_beat),
       .acq_fire_o        (acq_fire),
@@ -159,6 +162,7 @@ module cmg_agent_core
       .grant_valid_i     (grant_valid),
       .grant_window_i    (grant_window),
       .grant_poison_i    (grant_poison),
+      .grant_shared_i    (grant_shared),
       .rsp_valid_i       (window_rsp_valid),
       .rsp_i             (rsp),
       .stale_wake_o      (stale_wake),
@@ -177,6 +181,7 @@ module cmg_agent_core
       .tile_id_i         (tile_id_i),
       .csr_cfg_i         (csr_cfg_i),
       .acq_addr_i        (acq_addr),
+      .acq_shared_i      (acq_shared),
       .acq_window_i      (acq_window),
       .acq_beat_i        (acq_beat),
       .acq_fire_i        (acq_fire),
@@ -210,6 +215,7 @@ module cmg_agent_core
       .grant_valid_o     (grant_valid),
       .grant_window_o    (grant_window),
       .grant_poison_o    (grant_poison),
+      .grant_shared_o    (grant_shared),
       .release_all_i     (release_all),
       .busy_o            (next_busy),
       .held_o            (lock_held),

@@ -224,7 +224,7 @@ module cmg_agent_msg
   assign next_fwd_o = fwd_i;
   assign rsp_o = rsp_in_i;
   assign next_rsp_valid_o = rsp_in_valid_i &&
-      rsp_in_i.hdr.mtype inside {MsgGrant, MsgRelDone, MsgNack};
+      rsp_in_i.hdr.mtype inside {MsgGrant, MsgRelDone, MsgNack, MsgActiveAck};
   assign purge_done_o = rsp_in_valid_i && rsp_in_i.hdr.mtype == MsgPurgeDone;
   assign window_rsp_valid_o = rsp_in_valid_i &&
       rsp_in_i.hdr.mtype inside {MsgAmoRsp, MsgWaitRsp, MsgRangeRsp, MsgBarrierRsp, MsgErrRsp};
@@ -247,7 +247,8 @@ module cmg_agent_msg
   assert property (@(posedge clk_i) disable iff (!rst_ni) lock_rsp_valid_i |-> rsp_space_o)
   else $error("handoff GRANT launch without queue space");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_valid_i |-> fwd_i.hdr.mtype == MsgFwd)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fwd_valid_i |-> fwd_i.hdr.mtype inside {MsgFwd, MsgCount})
   else $error("forward class carries %s", fwd_i.hdr.mtype.name());
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -31,6 +31,7 @@ module cmg_agent_window
 
     // lock launches, checked against the NEXT registers
     output logic [LockAddrW-1:0]                acq_addr_o,
+    output logic                                acq_shared_o,
     output logic [  WindowW-1:0]                acq_window_o,
     output logic                                acq_beat_o,
     output logic                                acq_fire_o,
@@ -55,6 +56,7 @@ module cmg_agent_window
     input logic                    grant_valid_i,
     input logic      [WindowW-1:0] grant_window_i,
     input logic                    grant_poison_i,
+    input logic                    grant_shared_i,
     input logic                    rsp_valid_i,
     input rsp_flit_t               rsp_i,
 
@@ -90,70 +92,57 @@ module cmg_agent_window
     win_op_e               op;
     cmg_status_e           code;
     logic                  poison;
+    logic                  shared;
     logic [NextW-1:0]      next;
     logic [ItemCountW-1:0] items;
     logic [DomainW-1:0]    domain;
   } win_ctl_t;
 
-  win_ctl_t                        wins_q           [NumWindows];
-  win_ctl_t                        wins_d           [NumWindows];
-  logic           [     DataW-1:0] arg0_q           [NumWindows];
-  logic           [     DataW-1:0] arg1_q           [NumWindows];
-  logic           [     DataW-1:0] result_q         [NumWindows];
-  logic           [      GenW-1:0] gen_q;
-  logic                            clear_q;
+  win_ctl_t                                     wins_q           [NumWindows];
+  win_ctl_t                                     wins_d           [NumWindows];
+  logic     [      GenW-1:0]                    gen_q;
+  logic                                         clear_q;
 
-  logic           [      IrqW-1:0] irq_status_q;
-  logic           [      IrqW-1:0] irq_enable_q;
+  logic                                         wr_open;
+  logic                                         wr_fire;
+  logic     [   WindowW-1:0]                    wr_window;
+  logic     [WinOffsetW-1:0]                    wr_offset;
+  logic                                         wr_page;
+  logic     [     DataW-1:0]                    wr_mask;
+  logic     [     DataW-1:0]                    wr_data;
+  logic                                         wr_any_strobe;
+  logic                                         wr_err;
+  logic                                         wr_stall;
+  logic                                         wr_arg0;
+  logic                                         wr_arg1;
+  logic                                         wr_launch;
+  logic     [     DataW-1:0]                    wr_arg0_value;
+  logic     [     DataW-1:0]                    wr_arg1_value;
+  logic                                         launch_ok;
+  logic                                         launch_beat;
+  logic                                         launch_to_rsp;
+  logic                                         acq_dup;
+  logic                                         launch_sends_req;
+  logic                                         acq_launch;
+  logic                                         rel_launch;
+  win_ctl_t                                     launch_ctl;
+  win_ctl_t                                     current;
 
-  logic                            wr_open;
-  logic                            wr_fire;
-  logic           [   WindowW-1:0] wr_window;
-  logic           [WinOffsetW-1:0] wr_offset;
-  logic                            wr_page;
-  logic           [     DataW-1:0] wr_mask;
-  logic           [     DataW-1:0] wr_data;
-  logic                            wr_any_strobe;
-  logic                            wr_err;
-  logic                            wr_stall;
-  logic                            wr_arg0;
-  logic                            wr_arg1;
-  logic                            wr_launch;
-  logic           [     DataW-1:0] wr_arg0_value;
-  logic           [     DataW-1:0] wr_arg1_value;
-  logic                            launch_ok;
-  logic                            launch_beat;
-  logic                            launch_to_rsp;
-  logic                            acq_dup;
-  logic                            launch_sends_req;
-  logic                            acq_launch;
-  logic                            rel_launch;
-  win_ctl_t                        launch_ctl;
-  win_ctl_t                        current;
+  logic     [NumWindows-1:0][StatusSharedBit:0] status;
+  logic     [NumWindows-1:0]                    pending;
 
-  logic                            rd_fire;
-  logic           [   WindowW-1:0] rd_window;
-  logic           [WinOffsetW-1:0] rd_offset;
-  logic                            rd_page;
-  logic                            rd_hold;
-  cmg_reg_rdata_t                  rd_data;
-  logic                            rsp_valid_q;
-  cmg_reg_rdata_t                  rsp_q;
-  logic                            held_q;
-  logic           [   WindowW-1:0] held_window_q;
-  logic                            held_release;
+  logic     [   WindowW-1:0]                    rsp_window;
+  logic                                         rsp_current;
+  cmg_rsp_t                                     rsp_payload;
+  logic                                         rsp_unexpected;
 
-  logic           [   WindowW-1:0] rsp_window;
-  logic                            rsp_current;
-  cmg_rsp_t                        rsp_payload;
-  logic                            rsp_unexpected;
-
-  function automatic logic [DataW-1:0] status_word(win_ctl_t ctl);
-    logic [DataW-1:0] word;
+  function automatic logic [StatusSharedBit:0] status_word(win_ctl_t ctl);
+    logic [StatusSharedBit:0] word;
     word = '0;
     word[StatusCodeLsb+:4] = ctl.code;
     word[StatusPoisonBit] = ctl.poison;
     word[StatusHoldBit] = ctl.state inside {WinHoldLock, WinHoldRange};
+    word[StatusSharedBit] = ctl.shared && ctl.state == WinHoldLock;
     return word;
   endfunction
 
@@ -181,12 +170,8 @@ module cmg_agent_window
     wr_data = reg_wr_i.data & wr_mask;
     wr_any_strobe = |reg_wr_i.strb;
     pick = '0;
-    wr_arg0_value = '0;
-    wr_arg1_value = '0;
     for (int unsigned w = 0; w < NumWindows; w++) begin
       pick = pick | ({$bits(win_ctl_t) {reg_wr_i.window[w]}} & wins_q[w]);
-      wr_arg0_value = wr_arg0_value | ({DataW{reg_wr_i.window[w]}} & arg0_q[w]);
-      wr_arg1_value = wr_arg1_value | ({DataW{reg_wr_i.window[w]}} & arg1_q[w]);
     end
     current = win_ctl_t'(pick);
 
@@ -214,6 +199,7 @@ module cmg_agent_window
   end
 
   assign acq_addr_o   = wr_data[CmdLockAddrLsb+:LockAddrW];
+  assign acq_shared_o = wr_data[CmdSharedBit];
   assign acq_window_o = wr_window;
   assign rel_index_o  = current.next;
   assign rel_clear_o  = wr_data[CmdClearPoisonBit];
@@ -283,6 +269,7 @@ module cmg_agent_window
 
     if (wr_launch && wr_any_strobe && launch_ok) begin
       launch_ctl.poison = 1'b0;
+      launch_ctl.shared = 1'b0;
       unique case (wr_offset)
         WinLockAcq: begin
           if (acq_addr_o[2:0] != '0) begin
@@ -458,88 +445,6 @@ module cmg_agent_window
   assign launch_o = wr_fire && launch_beat && !launch_to_rsp;
   assign launch_req_valid_o = wr_fire && launch_sends_req && !acq_launch && !rel_launch;
 
-  // read decode
-  always_comb begin
-    win_ctl_t ctl;
-    rd_window = reg_rd_i.word[WinWordW+:WindowW];
-    rd_offset = {reg_rd_i.word[WinWordW-1:0], RegByteW'(0)};
-    rd_page = reg_rd_i.word[RegWordW-1];
-    ctl = wins_q[rd_window];
-    rd_hold = 1'b0;
-    rd_data = '0;
-    if (rd_page) begin
-      unique case (reg_rd_i.word)
-        PageIrqStatus[PageAddrW-1:RegByteW]: rd_data.data = DataW'(irq_status_q);
-        PageIrqEnable[PageAddrW-1:RegByteW]: rd_data.data = DataW'(irq_enable_q);
-        PageTileInfo[PageAddrW-1:RegByteW]: begin
-          rd_data.data[TileIdW-1:0] = tile_id_i;
-          rd_data.data[TileInfoCountLsb+:TileInfoCountW] = TileInfoCountW'(Cfg.num_tiles);
-          rd_data.data[TileInfoWindowsLsb+:TileInfoLimitW] = TileInfoLimitW'(NumWindows - 1);
-          rd_data.data[TileInfoNextLsb+:TileInfoLimitW] = TileInfoLimitW'(NumNext - 1);
-        end
-        default: rd_data.err = 1'b1;
-      endcase
-    end else begin
-      unique case (rd_offset)
-        WinArg0:   rd_data.data = arg0_q[rd_window];
-        WinArg1:   rd_data.data = arg1_q[rd_window];
-        WinStatus: rd_data.data = status_word(ctl);
-        WinResult: rd_data.data = result_q[rd_window];
-        WinWait: begin
-          rd_data.data = status_word(ctl);
-          rd_hold = ctl.state == WinPending;
-        end
-        default:   rd_data.err = 1'b1;
-      endcase
-    end
-  end
-
-  // a held WAIT read leaves once its window stops PENDING or an enabled interrupt is pending
-  assign held_release = held_q && (wins_q[held_window_q].state != WinPending || irq_o);
-  assign reg_rd_rsp_valid_o = rsp_valid_q || held_release;
-  always_comb begin
-    reg_rd_rsp_o = rsp_q;
-    if (held_q) begin
-      reg_rd_rsp_o.data = status_word(wins_q[held_window_q]);
-      reg_rd_rsp_o.err  = 1'b0;
-    end
-  end
-  assign reg_rd_ready_o = enable_i && !clear_i &&
-      ((!rsp_valid_q && !held_q) || (reg_rd_rsp_valid_o && reg_rd_rsp_ready_i));
-  assign rd_fire = reg_rd_valid_i && reg_rd_ready_o;
-  // the gate controller sees the completion in the cycle the response is offered
-  assign wait_held_o = held_q && !held_release;
-  assign irq_o = |(irq_status_q & irq_enable_q);
-
-  // read response
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_valid_q <= 1'b0;
-      rsp_q <= '0;
-      held_q <= 1'b0;
-      held_window_q <= '0;
-    end else if (clear_i) begin
-      rsp_valid_q <= 1'b0;
-      held_q <= 1'b0;
-    end else begin
-      // a released WAIT read that is not taken at once is kept, so its data stays stable
-      if (reg_rd_rsp_valid_o && reg_rd_rsp_ready_i) begin
-        rsp_valid_q <= 1'b0;
-        held_q <= 1'b0;
-      end else if (held_release) begin
-        rsp_valid_q <= 1'b1;
-        rsp_q <= reg_rd_rsp_o;
-        held_q <= 1'b0;
-      end
-      if (rd_fire) begin
-        rsp_valid_q <= !rd_hold;
-        held_q <= rd_hold;
-        held_window_q <= rd_window;
-        rsp_q <= rd_data;
-      end
-    end
-  end
-
   // write response
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -551,66 +456,39 @@ module cmg_agent_window
     end
   end
 
-  // interrupt registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_status_q <= '0;
-      irq_enable_q <= '0;
-    end else if (clear_i) begin
-      irq_status_q <= '0;
-      irq_enable_q <= '0;
-    end else begin
-      logic [IrqW-1:0] status;
-      status = irq_status_q;
-      if (wr_open && reg_wr_i.word == PageIrqStatus[PageAddrW-1:RegByteW]) begin
-        status = status & ~wr_data[IrqW-1:0];
-      end
-      if (wr_open && reg_wr_i.word == PageIrqEnable[PageAddrW-1:RegByteW] && reg_wr_i.strb[0]) begin
-        irq_enable_q <= wr_data[IrqW-1:0];
-      end
-      status[IrqDoorbell] = status[IrqDoorbell] || doorbell_i;
-      status[IrqError] = status[IrqError] || err_irq_i;
-      status[IrqLease] = status[IrqLease] || lease_irq_i;
-      irq_status_q <= status;
-    end
-  end
-
-  // operand registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned w = 0; w < NumWindows; w++) begin
-        arg0_q[w] <= '0;
-        arg1_q[w] <= '0;
-      end
-    end else if (clear_i) begin
-      for (int unsigned w = 0; w < NumWindows; w++) begin
-        arg0_q[w] <= '0;
-        arg1_q[w] <= '0;
-      end
-    end else if (wr_open) begin
-      for (int unsigned w = 0; w < NumWindows; w++) begin
-        for (int unsigned b = 0; b < DataW / 8; b++) begin
-          if (reg_wr_i.window[w] && reg_wr_i.strb[b] && wr_arg0) begin
-            arg0_q[w][b*8+:8] <= reg_wr_i.data[b*8+:8];
-          end
-          if (reg_wr_i.window[w] && reg_wr_i.strb[b] && wr_arg1) begin
-            arg1_q[w][b*8+:8] <= reg_wr_i.data[b*8+:8];
-          end
-        end
-      end
-    end
-  end
-
-  // result registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned w = 0; w < NumWindows; w++) begin
-        result_q[w] <= '0;
-      end
-    end else if (rsp_valid_i && rsp_current) begin
-      result_q[rsp_window] <= rsp_payload.data;
-    end
-  end
+  // operand, result and page registers and the read port
+  cmg_agent_regs #(
+      .Cfg(Cfg)
+  ) u_regs (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (clear_i),
+      .enable_i          (enable_i),
+      .tile_id_i         (tile_id_i),
+      .doorbell_i        (doorbell_i),
+      .err_irq_i         (err_irq_i),
+      .lease_irq_i       (lease_irq_i),
+      .wr_open_i         (wr_open),
+      .reg_wr_i          (reg_wr_i),
+      .wr_irq_i          (wr_data[IrqW-1:0]),
+      .wr_arg0_i         (wr_arg0),
+      .wr_arg1_i         (wr_arg1),
+      .arg0_o            (wr_arg0_value),
+      .arg1_o            (wr_arg1_value),
+      .reg_rd_valid_i    (reg_rd_valid_i),
+      .reg_rd_ready_o    (reg_rd_ready_o),
+      .reg_rd_i          (reg_rd_i),
+      .reg_rd_rsp_valid_o(reg_rd_rsp_valid_o),
+      .reg_rd_rsp_ready_i(reg_rd_rsp_ready_i),
+      .reg_rd_rsp_o      (reg_rd_rsp_o),
+      .wait_held_o       (wait_held_o),
+      .irq_o             (irq_o),
+      .status_i          (status),
+      .pending_i         (pending),
+      .result_valid_i    (rsp_valid_i && rsp_current),
+      .result_window_i   (rsp_window),
+      .result_i          (rsp_payload.data)
+  );
 
   // window completions
   assign rsp_window = rsp_i.hdr.tag[WindowW-1:0];
@@ -622,8 +500,10 @@ module cmg_agent_window
 
   always_comb begin
     for (int unsigned w = 0; w < NumWindows; w++) begin
-      range_held_o[w]   = wins_q[w].state == WinHoldRange;
+      range_held_o[w] = wins_q[w].state == WinHoldRange;
       range_domain_o[w] = wins_q[w].domain;
+      status[w] = status_word(wins_q[w]);
+      pending[w] = wins_q[w].state == WinPending;
     end
   end
   assign rsp_payload = cmg_rsp_t'(rsp_i.payload);
@@ -639,6 +519,7 @@ module cmg_agent_window
         wins_d[w].state  = WinHoldLock;
         wins_d[w].code   = StOk;
         wins_d[w].poison = grant_poison_i;
+        wins_d[w].shared = grant_shared_i;
       end
       if (rsp_valid_i && rsp_current && rsp_window == WindowW'(w)) begin
         unique case (wins_q[w].op)
@@ -706,27 +587,12 @@ module cmg_agent_window
   )))
   else $error("register write withdrawn before it was accepted");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      reg_rd_rsp_valid_o && !reg_rd_rsp_ready_i && !clear_i |=> reg_rd_rsp_valid_o &&
-                                                               $stable(
-      reg_rd_rsp_o
-  ))
-  else $error("read response changed while waiting");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      reg_rd_valid_i && reg_rd_ready_o |-> !(rsp_valid_q || held_q) ||
-                                           (reg_rd_rsp_valid_o && reg_rd_rsp_ready_i))
-  else $error("second read accepted while one is outstanding");
-
   assert property (@(posedge clk_i) disable iff (!rst_ni) launch_req_valid_o |-> req_space_i)
   else $error("window launch without request queue space");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       launch_req_valid_o || acq_fire_o || (rel_fire_o && !launch_to_rsp) |-> launch_o)
   else $error("request launch without its queue entry");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(held_q && rsp_valid_q))
-  else $error("held WAIT read and ordinary read response at once");
 `endif
 
 endmodule

@@ -5,6 +5,7 @@ rtl/cmg_fifo.sv
 rtl/cmg_axi_sub.sv
 rtl/cmg_gate_ctl.sv
 rtl/cmg_agent_next.sv
+rtl/cmg_agent_regs.sv
 rtl/cmg_agent_window.sv
 rtl/cmg_agent_msg.sv
 rtl/cmg_recovery.sv

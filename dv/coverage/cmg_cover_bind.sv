@@ -57,13 +57,14 @@ bind cmg_agent_window cmg_cover_window u_cov_window (
     .launch             (wr_fire && wr_launch && wr_any_strobe),
     .launch_offset      (wr_offset),
     .launch_state       (current.state),
-    .status_read        (rd_fire && !rd_page && (rd_offset == WinStatus || rd_offset == WinWait)),
-    .status_code        (wins_q[rd_window].code),
+    .status_read        (u_regs.rd_fire && !u_regs.rd_page &&
+                         (u_regs.rd_offset == WinStatus || u_regs.rd_offset == WinWait)),
+    .status_code        (wins_q[u_regs.rd_window].code),
     .slverr_page_write  (wr_fire && wr_page && wr_err),
     .slverr_launch      (wr_fire && wr_launch && wr_err),
     .slverr_offset_write(wr_fire && !wr_page && !wr_launch && wr_err),
-    .slverr_page_read   (rd_fire && rd_page && rd_data.err),
-    .slverr_offset_read (rd_fire && !rd_page && rd_data.err)
+    .slverr_page_read   (u_regs.rd_fire && u_regs.rd_page && u_regs.rd_data.err),
+    .slverr_offset_read (u_regs.rd_fire && !u_regs.rd_page && u_regs.rd_data.err)
 );
 
 bind cmg_axi_sub cmg_cover_axi u_cov_axi (

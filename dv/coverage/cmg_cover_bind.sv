@@ -30,7 +30,28 @@ bind cmg_agent_next cmg_cover_next u_cov_next (
     .rsp_state(regs_q[rsp_index].state),
     .rsp_grant(rsp_i.hdr.mtype == MsgGrant),
     .rsp_nack(rsp_i.hdr.mtype == MsgNack),
-    .rel_clears_poison(rel_fire_i && rel_clear_i && regs_q[rel_index_i].poison)
+    .rel_clears_poison(rel_fire_i && rel_clear_i && regs_q[rel_index_i].poison),
+    .shared_q({
+      regs_q[7].shared,
+      regs_q[6].shared,
+      regs_q[5].shared,
+      regs_q[4].shared,
+      regs_q[3].shared,
+      regs_q[2].shared,
+      regs_q[1].shared,
+      regs_q[0].shared
+    }),
+    .fwd_count(fwd_i.hdr.mtype == MsgCount),
+    .fwd_shared(regs_q[fwd_index].shared),
+    .rsp_active_ack(rsp_i.hdr.mtype == MsgActiveAck),
+    .pass_on_grant(rsp_valid_i && rsp_i.hdr.mtype == MsgGrant && regs_q[rsp_index].shared &&
+                   regs_d[rsp_index].send_grant && !regs_q[rsp_index].send_grant),
+    .pass_on_fwd(fwd_valid_i && fwd_i.hdr.mtype == MsgFwd && regs_d[fwd_index].send_grant &&
+                 !regs_q[fwd_index].send_grant),
+    .active_counted(defer_req_taken_i && !regs_q[defer_req_index].send_acq &&
+                    !regs_q[defer_req_index].send_rel && regs_q[defer_req_index].count_valid),
+    .release_all(release_all_i),
+    .poison_policy(csr_cfg_i.poison_policy)
 );
 
 bind cmg_qlock_home cmg_cover_qlock_home u_cov_qlock_home (
@@ -64,7 +85,9 @@ bind cmg_agent_window cmg_cover_window u_cov_window (
     .slverr_launch      (wr_fire && wr_launch && wr_err),
     .slverr_offset_write(wr_fire && !wr_page && !wr_launch && wr_err),
     .slverr_page_read   (u_regs.rd_fire && u_regs.rd_page && u_regs.rd_data.err),
-    .slverr_offset_read (u_regs.rd_fire && !u_regs.rd_page && u_regs.rd_data.err)
+    .slverr_offset_read (u_regs.rd_fire && !u_regs.rd_page && u_regs.rd_data.err),
+    .status_shared      (u_regs.rd_data.data[StatusSharedBit]),
+    .rel_clear_shared   (rel_fire_o && rel_clear_o && current.shared)
 );
 
 bind cmg_axi_sub cmg_cover_axi u_cov_axi (

@@ -10,7 +10,9 @@ module cmg_cover_window (
     input logic       slverr_launch,
     input logic       slverr_offset_write,
     input logic       slverr_page_read,
-    input logic       slverr_offset_read
+    input logic       slverr_offset_read,
+    input logic       status_shared,
+    input logic       rel_clear_shared
 );
   import cmg_pkg::*;
 
@@ -79,5 +81,11 @@ module cmg_cover_window (
   cover property (@(posedge clk_i) disable iff (!rst_ni) slverr_page_read);
   cov_window_slverr_offset_read :
   cover property (@(posedge clk_i) disable iff (!rst_ni) slverr_offset_read);
+
+  // shared holds
+  cov_window_rw_status_shared :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) status_read && status_shared);
+  cov_window_rw_rel_clear_shared :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rel_clear_shared);
 
 endmodule

@@ -583,7 +583,7 @@ module cmg_agent_next
   always_comb begin
     for (int unsigned i = 0; i < NumNext; i++) begin
       dup_match[i] = live_o[i] && regs_q[i].word == acq_addr_i[LockAddrW-1:3];
-      answer_now[i] = regs_q[i].state == NextActivating &&
+      answer_now[i] = (regs_q[i].state == NextActivating || regs_d[i].state == NextActivating) &&
           ((fwd_count && fwd_index == NextW'(i)) ||
            (rsp_valid_i && rsp_i.hdr.mtype == MsgActiveAck && rsp_index == NextW'(i)));
     end

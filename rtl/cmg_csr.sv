@@ -39,10 +39,12 @@ module cmg_csr #(
     CountRangeBlocked,
     CountAmo,
     CountWait,
-    CountBarrier
+    CountBarrier,
+    CountAcqShared,
+    CountDrainGrant
   } count_e;
 
-  localparam int unsigned NumCounts = 6;
+  localparam int unsigned NumCounts = 8;
 
   localparam logic [RegW-1:0] BuildValue = RegW'({
     BuildSliceW'(NumSlices), BuildMeshW'(Cfg.mesh_y), BuildMeshW'(Cfg.mesh_x), BuildTileW'(NumTiles)
@@ -121,6 +123,8 @@ module cmg_csr #(
       CntWaitSumLo: slice_data = wait_sum_read[slice_index][RegW-1:0];
       CntWaitSumHi: slice_data = wait_sum_read[slice_index][2*RegW-1:RegW];
       CntWaitMax: slice_data = wait_max_q[slice_index];
+      CntAcqShared: slice_data = count_q[slice_index][CountAcqShared];
+      CntDrainGrant: slice_data = count_q[slice_index][CountDrainGrant];
       default: slice_defined = 1'b0;
     endcase
   end
@@ -347,6 +351,8 @@ module cmg_csr #(
     assign strobe[CountAmo] = event_q[s].amo;
     assign strobe[CountWait] = event_q[s].wait_op;
     assign strobe[CountBarrier] = event_q[s].barrier;
+    assign strobe[CountAcqShared] = event_q[s].acq_shared;
+    assign strobe[CountDrainGrant] = event_q[s].drain_grant;
 
     for (genvar c = 0; c < NumCounts; c++) begin : gen_count
       always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -39,6 +39,10 @@ module cmg_slice_events #(
       else $error("units %0d and %0d drove one event field", unit, other);
     end
   end
+
+  // both strobes in one cycle, so that ACQ_SHARED never reads above ACQ
+  assert property (@(posedge clk_i) disable iff (!rst_ni) event_any.acq_shared |-> event_any.acq)
+  else $error("shared ACQ strobed without ACQ");
 `endif
 
 endmodule

@@ -7,6 +7,8 @@ module cmg_cover_csr (
     input logic amo_full,
     input logic wait_full,
     input logic barrier_full,
+    input logic acq_shared_full,
+    input logic drain_grant_full,
     input logic wait_sum_full,
     input logic wait_max_full
 );
@@ -23,6 +25,10 @@ module cmg_cover_csr (
   cover property (@(posedge clk_i) disable iff (!rst_ni) wait_full);
   cov_csr_barrier_saturated :
   cover property (@(posedge clk_i) disable iff (!rst_ni) barrier_full);
+  cov_csr_acq_shared_saturated :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) acq_shared_full);
+  cov_csr_drain_grant_saturated :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) drain_grant_full);
   cov_csr_wait_sum_saturated :
   cover property (@(posedge clk_i) disable iff (!rst_ni) wait_sum_full);
   cov_csr_wait_max_saturated :

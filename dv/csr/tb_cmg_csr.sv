@@ -9,6 +9,19 @@ module tb_cmg_csr #(
   localparam int unsigned NumSlices = Cfg.num_slices;
   localparam int unsigned LogDepth = 16;
   localparam int unsigned WatchdogCycles = 200000;
+  localparam int unsigned NumCounts = 8;
+
+  // counter offsets in model order
+  localparam logic [5:0] CountOffset[NumCounts] = '{
+      6'h00,
+      6'h04,
+      6'h08,
+      6'h0C,
+      6'h10,
+      6'h14,
+      6'h24,
+      6'h28
+  };
 
   // register masks from the register map
   localparam logic [31:0] MaskLease = 32'hFFFF_FFFF;
@@ -107,7 +120,7 @@ module tb_cmg_csr #(
   logic [31:0] model_mask_lo;
   logic [31:0] model_mask_hi;
   logic [31:0] model_ecc_ctrl;
-  logic [31:0] model_count[NumSlices][6];
+  logic [31:0] model_count[NumSlices][NumCounts];
   logic [63:0] model_sum[NumSlices];
   logic [31:0] model_snap[NumSlices];
   logic [31:0] model_max[NumSlices];
@@ -133,7 +146,7 @@ module tb_cmg_csr #(
     model_mask_hi = '0;
     model_ecc_ctrl = '0;
     for (int s = 0; s < NumSlices; s++) begin
-      for (int c = 0; c < 6; c++) begin
+      for (int c = 0; c < NumCounts; c++) begin
         model_count[s][c] = '0;
       end
       model_sum[s] = '0;
@@ -170,7 +183,7 @@ module tb_cmg_csr #(
       default: ;
     endcase
     if (address >= 12'h100 && address < 12'h300 && address[1:0] == 2'b00
-        && address[5:0] <= 6'h20) begin
+        && address[5:0] <= 6'h28) begin
       slice = (address - 12'h100) / 12'h40;
       if (slice < NumSlices) return KindRo;
     end
@@ -219,6 +232,8 @@ module tb_cmg_csr #(
       6'h18: return model_sum[slice][31:0];
       6'h1C: return model_snap[slice];
       6'h20: return model_max[slice];
+      6'h24: return model_count[slice][6];
+      6'h28: return model_count[slice][7];
       default: return '0;
     endcase
   endfunction
@@ -237,7 +252,7 @@ module tb_cmg_csr #(
         if (strobe[0]) begin
           for (int s = 0; s < NumSlices; s++) begin
             if (data[s]) begin
-              for (int c = 0; c < 6; c++) model_count[s][c] = '0;
+              for (int c = 0; c < NumCounts; c++) model_count[s][c] = '0;
               model_sum[s] = '0;
               model_snap[s] = '0;
               model_max[s] = '0;
@@ -333,7 +348,7 @@ module tb_cmg_csr #(
       return 12'h000 + 12'(4 * $urandom_range(0, 20));
     end
     if (choice < 8) begin
-      return 12'h100 + 12'(12'h40 * $urandom_range(0, 7)) + 12'(4 * $urandom_range(0, 10));
+      return 12'h100 + 12'(12'h40 * $urandom_range(0, 7)) + 12'(4 * $urandom_range(0, 15));
     end
     if (choice < 9) begin
       return 12'h080 + 12'(4 * $urandom_range(0, 3));
@@ -345,7 +360,7 @@ module tb_cmg_csr #(
   localparam int unsigned HistoryDepth = 16;
 
   bit events_on;
-  logic [31:0] count_history[HistoryDepth][NumSlices][6];
+  logic [31:0] count_history[HistoryDepth][NumSlices][NumCounts];
   int unsigned history_at;
   bit [NumWaitSrcs-1:0] lane_on = '1;
   int big_percent = 10;
@@ -377,6 +392,8 @@ module tb_cmg_csr #(
         next.amo = $urandom_range(0, 1) == 0;
         next.wait_op = $urandom_range(0, 5) == 0;
         next.barrier = $urandom_range(0, 6) == 0;
+        next.acq_shared = $urandom_range(0, 3) == 0;
+        next.drain_grant = $urandom_range(0, 5) == 0;
         for (int l = 0; l < NumWaitSrcs; l++) begin
           next.wait_valid[l] = lane_on[l] && $urandom_range(0, 2) == 0;
           next.wait_cycles[l] = $urandom_range(0, 99) < big_percent ? $urandom :
@@ -389,6 +406,8 @@ module tb_cmg_csr #(
         if (next.amo && model_count[s][3] != '1) model_count[s][3]++;
         if (next.wait_op && model_count[s][4] != '1) model_count[s][4]++;
         if (next.barrier && model_count[s][5] != '1) model_count[s][5]++;
+        if (next.acq_shared && model_count[s][6] != '1) model_count[s][6]++;
+        if (next.drain_grant && model_count[s][7] != '1) model_count[s][7]++;
         begin
           logic [65:0] sum;
           sum = 66'(model_sum[s]);
@@ -404,7 +423,7 @@ module tb_cmg_csr #(
       slice_event[s] = next;
     end
     for (int s = 0; s < NumSlices; s++) begin
-      for (int c = 0; c < 6; c++) count_history[history_at][s][c] = model_count[s][c];
+      for (int c = 0; c < NumCounts; c++) count_history[history_at][s][c] = model_count[s][c];
     end
     history_at = (history_at + 1) % HistoryDepth;
   end
@@ -595,7 +614,7 @@ module tb_cmg_csr #(
 
   task automatic read_counters();
     for (int s = 0; s < NumSlices; s++) begin
-      for (int a = 0; a <= 12'h20; a += 4) begin
+      for (int a = 0; a <= 12'h28; a += 4) begin
         check_access(12'h100 + 12'(s * 12'h40) + 12'(a), 1'b0, '0, '0);
       end
     end
@@ -617,7 +636,7 @@ module tb_cmg_csr #(
 
     // saturation, from counters preset near the top
     for (int s = 0; s < NumSlices; s++) begin
-      for (int c = 0; c < 6; c++) begin
+      for (int c = 0; c < NumCounts; c++) begin
         dut.count_q[s][c] = 32'hFFFF_FFF0;
         model_count[s][c] = 32'hFFFF_FFF0;
       end
@@ -631,18 +650,21 @@ module tb_cmg_csr #(
     quiet(8);
     read_counters();
     for (int s = 0; s < NumSlices; s++) begin
-      if (model_count[s][0] != '1 || model_sum[s] != '1) fail("saturation not reached");
+      if (model_sum[s] != '1) fail("WAIT_SUM saturation not reached");
+      for (int c = 0; c < NumCounts; c++) begin
+        if (model_count[s][c] != '1) fail($sformatf("counter %0d saturation not reached", c));
+      end
     end
     check_access(12'h080, 1'b1, '1, 4'h1);
     read_counters();
 
     // Clears under traffic. A clear may fall in any of the last cycles before
-    // its access ends, so the model accepts every one of them, and the six
+    // its access ends, so the model accepts every one of them, and the
     // counters of one slice must agree on it.
     lane_on = '0;
     for (int round = 0; round < 8; round++) begin
       logic [31:0] mask;
-      logic [31:0] candidates[8][NumSlices][6];
+      logic [31:0] candidates[8][NumSlices][NumCounts];
       logic [31:0] rdata;
       logic slverr;
       events_on = 1'b1;
@@ -654,16 +676,17 @@ module tb_cmg_csr #(
         int unsigned at;
         at = (history_at + HistoryDepth - 1 - k) % HistoryDepth;
         for (int s = 0; s < NumSlices; s++) begin
-          for (int c = 0; c < 6; c++) candidates[k][s][c] = count_history[at][s][c];
+          for (int c = 0; c < NumCounts; c++) candidates[k][s][c] = count_history[at][s][c];
         end
       end
       repeat ($urandom_range(0, 60)) @(posedge clk);
       quiet(8);
       for (int s = 0; s < NumSlices; s++) begin
-        logic [31:0] seen[6];
+        logic [31:0] seen[NumCounts];
         bit found;
-        for (int c = 0; c < 6; c++) begin
-          apb_transfer(12'h100 + 12'(s * 12'h40) + 12'(4 * c), 1'b0, '0, '0, seen[c], slverr);
+        for (int c = 0; c < NumCounts; c++) begin
+          apb_transfer(12'h100 + 12'(s * 12'h40) + 12'(CountOffset[c]), 1'b0, '0, '0, seen[c],
+                       slverr);
           if (slverr) fail("counter read answered PSLVERR");
         end
         if (mask[s]) begin
@@ -671,7 +694,7 @@ module tb_cmg_csr #(
           for (int k = 0; k < 8; k++) begin
             bit agree;
             agree = 1'b1;
-            for (int c = 0; c < 6; c++) begin
+            for (int c = 0; c < NumCounts; c++) begin
               if (seen[c] != model_count[s][c] - candidates[k][s][c]) agree = 1'b0;
             end
             if (agree) found = 1'b1;
@@ -679,9 +702,9 @@ module tb_cmg_csr #(
           if (!found) begin
             fail($sformatf("slice %0d counters after a clear under traffic match no clear cycle", s));
           end
-          for (int c = 0; c < 6; c++) model_count[s][c] = seen[c];
+          for (int c = 0; c < NumCounts; c++) model_count[s][c] = seen[c];
         end else begin
-          for (int c = 0; c < 6; c++) begin
+          for (int c = 0; c < NumCounts; c++) begin
             if (seen[c] != model_count[s][c]) begin
               fail($sformatf("slice %0d counter %0d changed by a clear of other slices", s, c));
             end

@@ -31,6 +31,7 @@
 /* LOCK_ACQ and LOCK_REL data */
 #define CMG_LOCK_ADDR_SHIFT          0u
 #define CMG_LOCK_ADDR_MASK           0xFFFFFFFFFFull
+#define CMG_LOCK_SHARED              (1ull << 48)
 #define CMG_REL_CLEAR_POISON         (1ull << 0)
 
 /* AMO and WAIT_ADDR data */
@@ -67,6 +68,7 @@
 #define CMG_STATUS_CODE_MASK         0xFull
 #define CMG_STATUS_POISON            (1ull << 4)
 #define CMG_STATUS_HOLD              (1ull << 5)
+#define CMG_STATUS_SHARED            (1ull << 6)
 
 /* status codes */
 #define CMG_ST_IDLE                  0u
@@ -166,6 +168,8 @@
 #define CMG_CNT_WAIT_SUM_LO          0x18u
 #define CMG_CNT_WAIT_SUM_HI          0x1Cu
 #define CMG_CNT_WAIT_MAX             0x20u
+#define CMG_CNT_ACQ_SHARED           0x24u
+#define CMG_CNT_DRAIN_GRANT          0x28u
 
 /* register values and fields */
 #define CMG_ID_VALUE                 0x434D4753u

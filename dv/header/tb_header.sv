@@ -109,6 +109,7 @@ module tb_header;
   task automatic check_launch_fields();
     check("CMG_LOCK_ADDR_SHIFT", CmdLockAddrLsb);
     check("CMG_LOCK_ADDR_MASK", field_mask(LockAddrW));
+    check("CMG_LOCK_SHARED", 64'd1 << CmdSharedBit);
     check("CMG_REL_CLEAR_POISON", 64'd1 << CmdClearPoisonBit);
 
     check("CMG_SYNC_ADDR_SHIFT", CmdSyncAddrLsb);
@@ -154,6 +155,7 @@ module tb_header;
     check("CMG_STATUS_CODE_MASK", field_mask($bits(cmg_status_e)));
     check("CMG_STATUS_POISON", 64'd1 << StatusPoisonBit);
     check("CMG_STATUS_HOLD", 64'd1 << StatusHoldBit);
+    check("CMG_STATUS_SHARED", 64'd1 << StatusSharedBit);
     check("CMG_STATUS_CODE(0x3Aull)", 64'(StUnsupported));
 
     check("CMG_IRQ_LEASE", 64'd1 << IrqLease);
@@ -236,6 +238,8 @@ module tb_header;
     check("CMG_CNT_WAIT_SUM_LO", CntWaitSumLo);
     check("CMG_CNT_WAIT_SUM_HI", CntWaitSumHi);
     check("CMG_CNT_WAIT_MAX", CntWaitMax);
+    check("CMG_CNT_ACQ_SHARED", CntAcqShared);
+    check("CMG_CNT_DRAIN_GRANT", CntDrainGrant);
 
     check("CMG_ID_VALUE", CmgIdValue);
     check("CMG_VERSION_VALUE", CmgVersionValue);

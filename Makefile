@@ -17,18 +17,36 @@ YOSYS ?= yosys
 # so the top-level C++ holds one copy of the tile agent and router per tile and one of
 # the slice per slice. Hierarchical verilation, which would share one copy, stops with
 # an internal error on the tile agent's type parameters, and the NI and slice have them too.
-# With OPT_SLOW equal to OPT_FAST the slow precompiled header would be the same file as the
-# fast one, so it is linked to it rather than compiled again. The rule is a pattern rule
-# because make reads --eval before Verilator's makefile and would take an explicit target
-# as the default goal.
 # Neither the Verilator runtime nor the generated C++ throws or catches, so -fno-exceptions
 # changes no result. It cuts gcc's time for the tb_top coroutine file by about 30 percent,
 # because gcc lowers the cleanup regions of a coroutine in time that grows faster than
 # its size.
+# A build line can raise the design's C++ to -O1 with -MAKEFLAGS OPT_FAST=-O1 and
+# -MAKEFLAGS OPT_GLOBAL=-O1. Every file that holds a coroutine then stays at OPT_SLOW, and
+# so does every group file, which may include one, so only builds with --output-groups 0
+# gain. Those files take the slow precompiled header, because gcc refuses one built at
+# another optimization level. The rules reach Verilator's make through the environment
+# and are read from --eval before its makefile, where .DEFAULT_GOAL keeps their targets
+# from becoming the goal. With OPT_SLOW equal to OPT_FAST the slow precompiled header
+# would be the same file as the fast one, so it is linked to it rather than compiled again.
 SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
             --x-assign unique --x-initial unique -O2 --build-jobs 2 --unroll-count 8 \
             -CFLAGS -fno-exceptions -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-            -MAKEFLAGS "'--eval=%.slow.gch: %.fast.gch; ln -f \$$< \$$@'"
+            -MAKEFLAGS "'--eval=\$$(eval \$$(value VERILATED_RULES))'"
+
+define VERILATED_RULES
+.DEFAULT_GOAL := default
+ifeq ($$(OPT_FAST),$$(OPT_SLOW))
+%.slow.gch: %.fast.gch
+	ln -f $$< $$@
+else
+COROUTINE_OBJS := $$(patsubst %.cpp,%.o,$$(shell grep -l -e VlCoroutine -e '^\#include ".*\.cpp"' *.cpp))
+$$(COROUTINE_OBJS): private override OPT_FAST = $$(OPT_SLOW)
+$$(COROUTINE_OBJS): private override VK_PCH_I_FAST = $$(VK_PCH_I_SLOW)
+$$(COROUTINE_OBJS): $$(wildcard *__pch.h).slow.gch
+endif
+endef
+export VERILATED_RULES
 
 # Verilator joins its C++ files into as many groups as --build-jobs, unless OUTPUT_GROUPS
 # is set (0 compiles each file alone). The benches of the planted faults set

@@ -30,10 +30,33 @@ bind cmg_agent_next cmg_cover_next u_cov_next (
     .rsp_state(regs_q[rsp_index].state),
     .rsp_grant(rsp_i.hdr.mtype == MsgGrant),
     .rsp_nack(rsp_i.hdr.mtype == MsgNack),
-    .rel_clears_poison(rel_fire_i && rel_clear_i && regs_q[rel_index_i].poison)
+    .rel_clears_poison(rel_fire_i && rel_clear_i && regs_q[rel_index_i].poison),
+    .shared_q({
+      regs_q[7].shared,
+      regs_q[6].shared,
+      regs_q[5].shared,
+      regs_q[4].shared,
+      regs_q[3].shared,
+      regs_q[2].shared,
+      regs_q[1].shared,
+      regs_q[0].shared
+    }),
+    .fwd_count(fwd_i.hdr.mtype == MsgCount),
+    .fwd_shared(regs_q[fwd_index].shared),
+    .rsp_active_ack(rsp_i.hdr.mtype == MsgActiveAck),
+    .pass_on_grant(rsp_valid_i && rsp_i.hdr.mtype == MsgGrant && regs_q[rsp_index].shared &&
+                   regs_d[rsp_index].send_grant && !regs_q[rsp_index].send_grant),
+    .pass_on_fwd(fwd_valid_i && fwd_i.hdr.mtype == MsgFwd && regs_d[fwd_index].send_grant &&
+                 !regs_q[fwd_index].send_grant),
+    .active_counted(defer_req_taken_i && !regs_q[defer_req_index].send_acq &&
+                    !regs_q[defer_req_index].send_rel && regs_q[defer_req_index].count_valid),
+    .release_all(release_all_i),
+    .poison_policy(csr_cfg_i.poison_policy)
 );
 
-bind cmg_qlock_home cmg_cover_qlock_home u_cov_qlock_home (
+bind cmg_qlock_home cmg_cover_qlock_home #(
+    .Ways(Ways)
+) u_cov_qlock_home (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .decide(s2_valid_q),
@@ -46,11 +69,27 @@ bind cmg_qlock_home cmg_cover_qlock_home u_cov_qlock_home (
                      |u_decide.evictable),
     .acq_nack(s2_q.op == OpAcq && !(|u_decide.hit) && !(|u_decide.free) &&
               !(|u_decide.evictable)),
-    .rel_from_tail(s2_q.op == OpRel && |u_decide.hit && u_decide.tail_is_src),
-    .rel_dropped(s2_q.op == OpRel && !(|u_decide.hit && u_decide.tail_is_src)),
+    .rel_from_tail(s2_q.op == OpRel && !s2_q.shared && |u_decide.hit && u_decide.tail_is_src),
+    .rel_dropped(s2_q.op == OpRel && !s2_q.shared && !(|u_decide.hit && u_decide.tail_is_src)),
     .rel_poison(s2_q.poison),
-    .poisoned_grant   (s2_q.op == OpAcq && |u_decide.hit && !u_decide.entry.tail_valid &&
-                       u_decide.entry.poisoned)
+    .poisoned_grant(s2_q.op == OpAcq && |u_decide.hit && !u_decide.entry.tail_valid &&
+                    u_decide.entry.poisoned),
+    .op(s2_q),
+    .current(current),
+    .hit(u_decide.hit),
+    .stored(s2_stored_q[u_decide.hit_way]),
+    .entry(u_decide.entry),
+    .updated(u_decide.updated),
+    .lower_size(u_decide.lower_size),
+    .from_leader(u_decide.from_leader),
+    .rule7(u_decide.rule7),
+    .idle_after(u_decide.idle_after),
+    .fwd_push(fwd_push),
+    .rsp_push(rsp_push),
+    .link_only(u_decide.link_only),
+    .input_held_two(req_valid_i && !req_ready_o && !sweep_active_q &&
+                    ((s0_fwd_slots == 2'd2 && fwd_room_one_q && !fwd_room_two_q) ||
+                     (s0_rsp_slots == 2'd2 && rsp_room_one_q && !rsp_room_two_q)))
 );
 
 bind cmg_agent_window cmg_cover_window u_cov_window (
@@ -59,13 +98,16 @@ bind cmg_agent_window cmg_cover_window u_cov_window (
     .launch             (wr_fire && wr_launch && wr_any_strobe),
     .launch_offset      (wr_offset),
     .launch_state       (current.state),
-    .status_read        (rd_fire && !rd_page && (rd_offset == WinStatus || rd_offset == WinWait)),
-    .status_code        (wins_q[rd_window].code),
+    .status_read        (u_regs.rd_fire && !u_regs.rd_page &&
+                         (u_regs.rd_offset == WinStatus || u_regs.rd_offset == WinWait)),
+    .status_code        (wins_q[u_regs.rd_window].code),
     .slverr_page_write  (wr_fire && wr_page && wr_err),
     .slverr_launch      (wr_fire && wr_launch && wr_err),
     .slverr_offset_write(wr_fire && !wr_page && !wr_launch && wr_err),
-    .slverr_page_read   (rd_fire && rd_page && rd_data.err),
-    .slverr_offset_read (rd_fire && !rd_page && rd_data.err)
+    .slverr_page_read   (u_regs.rd_fire && u_regs.rd_page && u_regs.rd_data.err),
+    .slverr_offset_read (u_regs.rd_fire && !u_regs.rd_page && u_regs.rd_data.err),
+    .status_shared      (u_regs.rd_data.data[StatusSharedBit]),
+    .rel_clear_shared   (rel_fire_o && rel_clear_o && current.shared)
 );
 
 bind cmg_axi_sub cmg_cover_axi u_cov_axi (
@@ -130,6 +172,8 @@ bind cmg_csr cmg_cover_csr u_cov_csr (
     .amo_full(count_q[0][CountAmo] == '1),
     .wait_full(count_q[0][CountWait] == '1),
     .barrier_full(count_q[0][CountBarrier] == '1),
+    .acq_shared_full(count_q[0][CountAcqShared] == '1),
+    .drain_grant_full(count_q[0][CountDrainGrant] == '1),
     .wait_sum_full(gen_slice[0].full_q),
     .wait_max_full(wait_max_q[0] == '1)
 );

@@ -170,7 +170,7 @@
   endfunction
 
   // codes a pending AMO or WAIT_ADDR may end with; the serial order check decides the rest
-  function automatic void amo_status_options(int unsigned id, ref logic [5:0] options[$]);
+  function automatic void amo_status_options(int unsigned id, ref logic [6:0] options[$]);
     amo_op_t op;
     int unsigned word;
     if (!amo_ops.exists(id)) return;

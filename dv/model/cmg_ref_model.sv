@@ -44,6 +44,7 @@ module cmg_ref_model #(
     win_op_e              op;
     logic [3:0]           final_code;
     logic [LockAddrW-1:0] lock;
+    logic                 shared;
     int unsigned          items;
     logic [DomainW-1:0]   domain;
     longint unsigned      launch_cycle;
@@ -61,7 +62,9 @@ module cmg_ref_model #(
     int unsigned          window;
     longint unsigned      launch_cycle;
     longint unsigned      grant_cycle;
+    longint unsigned      release_cycle;
     logic                 poison;
+    logic                 shared;
   } grant_t;
 
   typedef struct {
@@ -100,12 +103,15 @@ module cmg_ref_model #(
   maybe_next_t maybe_next[NumTiles][$];
 
   // per lock
-  int lock_holder[logic [LockAddrW-1:0]];
   logic [1:0] lock_poison[logic [LockAddrW-1:0]];
-  int unsigned lock_waiters[logic [LockAddrW-1:0]][$];
   bit lock_abandoned[logic [LockAddrW-1:0]];
   grant_t grant_log[$];
   int unsigned grants_of_window[NumTiles][NumWindows];
+  int unsigned grant_index[NumTiles][NumWindows];
+  // the last cycle at which a released lock may still hold its way, and the first at which
+  // every REL and the last group's ACTIVE can have reached the home
+  longint unsigned lock_busy_until[logic [LockAddrW-1:0]];
+  longint unsigned lock_idle_from[logic [LockAddrW-1:0]];
 
   // per slice
   int unsigned acq_sent[NumSlices];
@@ -142,6 +148,7 @@ module cmg_ref_model #(
   `include "cmg_ref_amo.svh"
   `include "cmg_ref_counters.svh"
   `include "cmg_ref_locks.svh"
+  `include "cmg_ref_queue.svh"
 
   // hashes, written from the interface document
   function automatic logic [2:0] slice_hash(logic [LockAddrW-1:0] a);
@@ -174,8 +181,9 @@ module cmg_ref_model #(
     return beat == 0 ? ax.addr : aligned + beat * bytes;
   endfunction
 
-  function automatic logic [5:0] status_value(logic [3:0] code, logic poison, logic hold);
-    return {hold, poison, code};
+  function automatic logic [6:0] status_value(logic [3:0] code, logic poison, logic hold,
+                                             logic shared = 1'b0);
+    return {shared, hold, poison, code};
   endfunction
 
   function automatic string hex(logic [63:0] value);
@@ -203,15 +211,6 @@ module cmg_ref_model #(
     maybe_next[t] = keep;
   endfunction
 
-  function automatic void drop_waiter(logic [LockAddrW-1:0] lock, int unsigned id);
-    int unsigned keep[$];
-    if (!lock_waiters.exists(lock)) return;
-    foreach (lock_waiters[lock][i]) begin
-      if (lock_waiters[lock][i] != id) keep.push_back(lock_waiters[lock][i]);
-    end
-    lock_waiters[lock] = keep;
-  endfunction
-
   function automatic bit holds_or_waits(int unsigned t, logic [LockAddrW-1:0] lock);
     for (int unsigned w = 0; w < NumWindows; w++) begin
       if (((win[t][w].state == WinPending && win[t][w].op == OpAcq) ||
@@ -227,43 +226,6 @@ module cmg_ref_model #(
       if (maybe_next[t][i].abandoned && maybe_next[t][i].lock == lock) return 1'b1;
     end
     return 1'b0;
-  endfunction
-
-  // lock release, from LOCK_REL or from the tile reset sequence
-  function automatic void release_lock(int unsigned t, int unsigned w, logic [1:0] poison);
-    logic [LockAddrW-1:0] lock = win[t][w].lock;
-    if (lock_holder.exists(lock) && lock_holder[lock] == int'(t * NumWindows + w)) begin
-      lock_holder.delete(lock);
-    end
-    lock_poison[lock] = lock_abandoned.exists(lock) ? PoisonUnknown : poison;
-    maybe_next[t].push_back('{lock: lock, abandoned: 1'b0, cycle: cycle});
-    lock_busy_until[lock] = cycle + ReleaseAllowance;
-    lock_evict_scan(lock);
-  endfunction
-
-  function automatic void observe_grant(int unsigned t, int unsigned w, logic poison);
-    logic [LockAddrW-1:0] lock = win[t][w].lock;
-    int unsigned id = t * NumWindows + w;
-    if (lock_holder.exists(lock)) begin
-      fail($sformatf("lock %s granted to tile %0d window %0d while tile %0d window %0d holds it",
-                     hex(lock), t, w, lock_holder[lock] / NumWindows, lock_holder[lock] % NumWindows));
-    end
-    if (lock_poison.exists(lock) && lock_poison[lock] != PoisonUnknown &&
-        lock_poison[lock] != {1'b0, poison}) begin
-      fail($sformatf("lock %s granted to tile %0d with poison %0d, expected %0d", hex(lock), t,
-                     poison, lock_poison[lock]));
-    end
-    if (!lock_poison.exists(lock) && poison) begin
-      fail($sformatf("lock %s granted poisoned to tile %0d on first use", hex(lock), t));
-    end
-    lock_holder[lock] = id;
-    drop_waiter(lock, id);
-    grants_of_window[t][w]++;
-    grant_log.push_back('{lock: lock, tile: t, window: w, launch_cycle: win[t][w].launch_cycle,
-                          grant_cycle: cycle, poison: poison});
-    win[t][w].state = WinHold;
-    win[t][w].poison = {1'b0, poison};
-    win[t][w].code = StOk;
   endfunction
 
   // one launch beat, returns 1 for SLVERR
@@ -284,8 +246,8 @@ module cmg_ref_model #(
     if (now.state == WinHold && now.op == OpRange) return range_end(t, w, offset);
     if (now.state == WinHold) begin
       if (offset != WinLockRel) return 1'b1;
-      release_lock(t, w, now.poison == PoisonUnknown ? PoisonUnknown :
-                   {1'b0, now.poison[0] & ~data[CmdClearPoisonBit]});
+      release_lock(t, w, now.shared ? now.poison : now.poison == PoisonUnknown ? PoisonUnknown :
+                   {1'b0, now.poison[0] & ~data[CmdClearPoisonBit]}, 1'b0);
       win[t][w] = '{state: WinDone, code: StOk, poison: PoisonClear, op: OpNone, default: '0};
       return 1'b0;
     end
@@ -301,6 +263,7 @@ module cmg_ref_model #(
         lock = data[LockAddrW-1:0];
         prune_maybe(t);
         win[t][w].lock = lock;
+        win[t][w].shared = data[CmdSharedBit];
         if (lock[2:0] == 0) lock_note(lock);
         if (lock[2:0] != 0) begin
           win[t][w].state = WinDone;
@@ -314,11 +277,11 @@ module cmg_ref_model #(
         end else if (maybe_abandoned(t, lock) || next_certain(t) + maybe_next[t].size() >= NumNext) begin
           win[t][w].state = WinLoose;
           win[t][w].op = OpAcq;
+          queue_other_launch(lock);
         end else begin
           win[t][w].state = WinPending;
           win[t][w].op = OpAcq;
-          lock_waiters[lock].push_back(t * NumWindows + w);
-          acq_sent[lock_slice(lock)]++;
+          queue_join(t, w, cycle);
         end
         if (win[t][w].op == OpAcq) lock_evict_scan(lock);
       end
@@ -376,20 +339,21 @@ module cmg_ref_model #(
   endfunction
 
   // acceptable STATUS values of a window
-  function automatic void status_options(window_t state, ref logic [5:0] options[$],
+  function automatic void status_options(window_t state, ref logic [6:0] options[$],
                                          input bit wait_read, input bit irq_possible);
     case (state.state)
       WinIdle, WinCollect: options.push_back(status_value(StIdle, 1'b0, 1'b0));
       WinDone: options.push_back(status_value(state.code, 1'b0, 1'b0));
       WinHold: begin
-        if (state.poison != PoisonSet) options.push_back(status_value(StOk, 1'b0, 1'b1));
-        if (state.poison != PoisonClear) options.push_back(status_value(StOk, 1'b1, 1'b1));
+        logic shared = state.op != OpRange && state.shared;
+        if (state.poison != PoisonSet) options.push_back(status_value(StOk, 1'b0, 1'b1, shared));
+        if (state.poison != PoisonClear) options.push_back(status_value(StOk, 1'b1, 1'b1, shared));
       end
       WinPending: begin
         if (!wait_read || irq_possible) options.push_back(status_value(StPending, 1'b0, 1'b0));
         if (state.op == OpAcq) begin
-          options.push_back(status_value(StOk, 1'b0, 1'b1));
-          options.push_back(status_value(StOk, 1'b1, 1'b1));
+          options.push_back(status_value(StOk, 1'b0, 1'b1, state.shared));
+          options.push_back(status_value(StOk, 1'b1, 1'b1, state.shared));
         end else if (state.op == OpRange || state.op == OpBarrier) begin
           range_options(state, options);
         end else if (state.final_code == AmoCodeOpen) begin
@@ -404,9 +368,9 @@ module cmg_ref_model #(
 
   // There is no order between a read and a launch whose B it did not wait for, so such a read
   // can show the window as it was before the launch.
-  function automatic bit shows_before_launch(int unsigned t, int unsigned w, logic [5:0] value,
+  function automatic bit shows_before_launch(int unsigned t, int unsigned w, logic [6:0] value,
                                              bit wait_read, bit irq, longint unsigned ar_cycle);
-    logic [5:0] options[$];
+    logic [6:0] options[$];
     if (ar_cycle > launch_b_cycle[t][w]) return 1'b0;
     status_options(launch_before[t][w], options, wait_read, irq);
     foreach (options[i]) begin
@@ -424,19 +388,22 @@ module cmg_ref_model #(
   // resolve a STATUS or WAIT read against the window model
   function automatic void read_status(int unsigned t, int unsigned w, logic [DataW-1:0] data,
                                       bit wait_read, longint unsigned ar_cycle);
-    logic [5:0] options[$];
+    logic [6:0] options[$];
     bit ok = 1'b0;
     bit current = 1'b0;
     bit irq = irq_possible(t, ar_cycle);
-    bit earlier = shows_before_launch(t, w, data[5:0], wait_read, irq, ar_cycle);
+    bit earlier = shows_before_launch(t, w, data[6:0], wait_read, irq, ar_cycle);
     window_t state = win[t][w];
-    if (data[63:6] != 0) fail($sformatf("tile %0d window %0d STATUS upper bits %s", t, w, hex(data)));
+    if (data[63:7] != 0) fail($sformatf("tile %0d window %0d STATUS upper bits %s", t, w, hex(data)));
     if (state.state == WinLoose) begin
       if (earlier) return;
       if (data[3:0] == StOk && data[5]) begin
+        if (data[6] != state.shared) begin
+          fail($sformatf("tile %0d window %0d granted with shared %0d, acquired %s", t, w, data[6],
+                         state.shared ? "shared" : "exclusive"));
+        end
         win[t][w].state = WinPending;
-        lock_waiters[state.lock].push_back(t * NumWindows + w);
-        acq_sent[lock_slice(state.lock)]++;
+        queue_join(t, w, state.launch_cycle);
         observe_grant(t, w, data[4]);
       end else if (data[3:0] != StPending) begin
         win[t][w].state = WinDone;
@@ -446,15 +413,15 @@ module cmg_ref_model #(
     end
     status_options(state, options, wait_read, irq);
     foreach (options[i]) begin
-      if (options[i] == data[5:0]) current = 1'b1;
+      if (options[i] == data[6:0]) current = 1'b1;
     end
     if (ar_cycle <= settle_cycle[t][w]) status_options(win_prev[t][w], options, wait_read, irq);
     foreach (options[i]) begin
-      if (options[i] == data[5:0]) ok = 1'b1;
+      if (options[i] == data[6:0]) ok = 1'b1;
     end
     if (!ok && !earlier) begin
       fail($sformatf("tile %0d window %0d %s read %s, model state %0d code %0d", t, w,
-                     wait_read ? "WAIT" : "STATUS", hex(data[5:0]), state.state, state.code));
+                     wait_read ? "WAIT" : "STATUS", hex(data[6:0]), state.state, state.code));
       return;
     end
     // A value that the window also showed before a racing launch is no outcome of that launch,
@@ -464,6 +431,9 @@ module cmg_ref_model #(
     if (!current || earlier) return;
     if (state.state == WinPending && state.op == OpRange) begin
       range_prompt_check(t, w, data[3:0], wait_read, ar_cycle);
+    end
+    if (state.state == WinPending && state.op == OpAcq && data[3:0] == StPending) begin
+      queue_pending_seen(t, w, ar_cycle);
     end
     if (state.state == WinPending && data[3:0] != StPending) begin
       if (state.op == OpAcq) begin
@@ -535,17 +505,17 @@ module cmg_ref_model #(
   // tile reset takes effect two cycles after the input falls
   function automatic void apply_tile_reset(int unsigned t);
     range_tile_reset(t);
+    queue_tile_reset(t);
     for (int unsigned w = 0; w < NumWindows; w++) begin
       window_t now = win[t][w];
       if (now.state == WinHold && now.op != OpRange) begin
-        release_lock(t, w, poison_policy ? PoisonSet : now.poison);
+        release_lock(t, w, poison_policy && !now.shared ? PoisonSet : now.poison, 1'b1);
       end else if ((now.state == WinPending || now.state == WinLoose) && now.op == OpAcq) begin
-        int unsigned id = t * NumWindows + w;
-        drop_waiter(now.lock, id);
+        queue_abandon(t, w);
         maybe_next[t].push_back('{lock: now.lock, abandoned: 1'b1, cycle: cycle});
         // where the abandoned register sits in the queue is not visible, so under the poison
         // policy every later grant of this lock may carry poison
-        if (poison_policy) begin
+        if (poison_policy && !now.shared) begin
           lock_poison[now.lock] = PoisonUnknown;
           lock_abandoned[now.lock] = 1'b1;
         end
@@ -595,10 +565,9 @@ module cmg_ref_model #(
       tile_reset_countdown[t] = -1;
       tile_in_reset[t] = 1'b0;
     end
-    lock_holder.delete();
     lock_poison.delete();
     lock_abandoned.delete();
-    lock_waiters.delete();
+    queue_reset_all();
     locks_reset_all();
     range_reset_all();
     for (int unsigned s = 0; s < NumSlices; s++) acq_sent[s] = 0;
@@ -739,6 +708,7 @@ module cmg_ref_model #(
       amo_tick();
       range_tick();
       counters_tick();
+      locks_tick();
     end
   end
 
@@ -754,6 +724,17 @@ module cmg_ref_model #(
       CsrRecovery: begin
         csr_recovery = ((csr_recovery & ~mask) | (data & mask)) & 32'h1;
         poison_policy = csr_recovery[0];
+        // an abandoned register passes its lock on under the policy in force when its grant
+        // arrives, which may be the new one
+        if (poison_policy) begin
+          for (int unsigned t = 0; t < NumTiles; t++) begin
+            foreach (maybe_next[t][i]) begin
+              if (!maybe_next[t][i].abandoned) continue;
+              lock_poison[maybe_next[t][i].lock] = PoisonUnknown;
+              lock_abandoned[maybe_next[t][i].lock] = 1'b1;
+            end
+          end
+        end
       end
       CsrNackBackoff: csr_backoff = ((csr_backoff & ~mask) | (data & mask)) & 32'hffff;
       CsrErrTarget: csr_err_target = ((csr_err_target & ~mask) | (data & mask)) & 32'h3f;
@@ -771,7 +752,7 @@ module cmg_ref_model #(
         end
       end
       CsrErrLogPop: errlog_head_seen = 1'b0;
-      CsrCounterClear: ;
+      CsrCounterClear: queue_counter_clear(data & mask);
       default: return 1'b1;
     endcase
     return 1'b0;
@@ -805,7 +786,7 @@ module cmg_ref_model #(
       end
       default: begin
         if (addr >= CsrSliceBase && (addr - CsrSliceBase) / CsrSliceStride < NumSlices &&
-            (addr - CsrSliceBase) % CsrSliceStride <= CntWaitMax && addr[1:0] == 0) begin
+            (addr - CsrSliceBase) % CsrSliceStride <= CntDrainGrant && addr[1:0] == 0) begin
           checked = 1'b0;
         end else begin
           error = 1'b1;
@@ -854,10 +835,6 @@ module cmg_ref_model #(
 
   function automatic bit window_holds(int unsigned t, int unsigned w);
     return win[t][w].state == WinHold;
-  endfunction
-
-  function automatic int lock_owner(logic [LockAddrW-1:0] lock);
-    return lock_holder.exists(lock) ? lock_holder[lock] : -1;
   endfunction
 
   function automatic void set_lock_poison(logic [LockAddrW-1:0] lock, logic [1:0] poison);

@@ -559,7 +559,7 @@
   endfunction
 
   // STATUS values a pending range or barrier window may show besides PENDING
-  function automatic void range_options(window_t state, ref logic [5:0] options[$]);
+  function automatic void range_options(window_t state, ref logic [6:0] options[$]);
     case (state.final_code)
       StPending: ;
       StIdle: begin

@@ -6,14 +6,16 @@ depth 6
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS --top qlock_formal cmg_pkg.sv cmg_fifo.sv cmg_ram_1r1w_row0.sv cmg_qlock_home.sv qlock_formal.sv
+read_slang -D SYNTHESIS --top qlock_formal cmg_pkg.sv cmg_qlock_pkg.sv cmg_ram_1r1w_row0.sv cmg_qlock_queue.sv cmg_qlock_decide.sv cmg_qlock_home.sv qlock_formal.sv
 prep -top qlock_formal
 memory_map
 opt -fast
 
 [files]
 rtl/cmg_pkg.sv
-rtl/cmg_fifo.sv
+rtl/cmg_qlock_pkg.sv
 dv/formal/cmg_ram_1r1w_row0.sv
+rtl/cmg_qlock_queue.sv
+rtl/cmg_qlock_decide.sv
 rtl/cmg_qlock_home.sv
 dv/formal/qlock/qlock_formal.sv

@@ -45,6 +45,19 @@
     logic [LockAddrW-1:0] addr;
   } rw_record_t;
 
+  // NACKs are not seen at the ports, so they are counted where top_lock_table takes them
+  int unsigned rw_nacks[NumTiles] = '{default: 0};
+  if (!Large && !Reduced) begin : g_rw_nacks
+    for (genvar t = 0; t < NumTiles; t++) begin : g_tile
+      always @(posedge clk) begin
+        if (rst_n && g_small.u_dut.u_top.gen_node[t].agent_rsp_in_valid &&
+            g_small.u_dut.u_top.gen_node[t].agent_rsp_in.hdr.mtype == MsgNack) begin
+          rw_nacks[t]++;
+        end
+      end
+    end
+  end
+
   // window operations in either mode
 
   function automatic logic [AxiDataW-1:0] rw_acq_data(logic [LockAddrW-1:0] lock, bit shared);
@@ -354,6 +367,7 @@
     logic [LockAddrW-1:0] lock;
     rw_record_t records[$];
     int unsigned dropped;
+    int unsigned nacks;
     for (int unsigned i = 0; i < 5; i++) locks[i] = find_lock(0, set, i, 40'h53_0000);
     lock = locks[0];
     wait_init();
@@ -372,6 +386,7 @@
 
     // the rest of the set, a fifth lock and a writer of L
     for (int unsigned i = 1; i < 4; i++) rw_acquire(7 + i, 0, locks[i], 1'b0, 1'b0, "filling the set");
+    nacks = rw_nacks[3];
     rw_launch(3, 0, locks[4], 1'b0);
     rw_launch(4, 0, lock, 1'b0);
     for (int unsigned poll = 0; poll < 8; poll++) begin
@@ -379,6 +394,8 @@
       rw_expect_pending(3, 0, "fifth lock while a reader holds");
       rw_expect_pending(4, 0, "writer while a reader holds");
     end
+    if (rw_nacks[3] - nacks < 2) error($sformatf("fifth lock NACKed %0d times", rw_nacks[3] - nacks));
+    if (rw_nacks[4] != 0) error("writer of a lock with an entry NACKed");
     rw_expect_log_empty("while a reader holds");
 
     // the writer gets the group's mark and the fifth lock still waits
@@ -739,6 +756,15 @@
       wait_cycles(backoff);
       foreach (fifth_tiles[i]) rw_expect_pending(fifth_tiles[i], 0, "lock of a full set");
     end
+    foreach (fifth_tiles[i]) begin
+      int unsigned t = fifth_tiles[i];
+      $display("%s ACQ of a full set NACKed %0d times", rw_mode(fifth_modes[i]), rw_nacks[t]);
+      if (rw_nacks[t] < 2) error($sformatf("%s ACQ of a full set NACKed %0d times",
+                                           rw_mode(fifth_modes[i]), rw_nacks[t]));
+    end
+    for (int unsigned t = 10; t < 12; t++) begin
+      if (rw_nacks[t] != 0) error($sformatf("joining reader %0d NACKed %0d times", t, rw_nacks[t]));
+    end
 
     // each freed way goes to one of them
     for (int unsigned way = 0; way < 2; way++) begin
@@ -906,7 +932,7 @@
         error($sformatf("%s acquire from the first cycle reads %0h", rw_mode(modes[i]), status));
       end
       if (cycle - reset_end < 128) error("granted before the lock-table sweep could end");
-      if (cycle - reset_end > 2000) error("granted so late that it was NACKed");
+      if (rw_nacks[tiles[i]] != 0) error($sformatf("tile %0d NACKed during the sweep", tiles[i]));
     end
     foreach (tiles[i]) lock_release(tiles[i], 0);
     csr_write(CsrNackBackoff, 16);
@@ -980,11 +1006,14 @@
     string what = $sformatf("%s BACKOFF, policy %0d", rw_mode(reader), policy);
     int unsigned holders[4] = '{1, 3, 4, 6};
     logic [LockAddrW-1:0] locks[5];
+    int unsigned nacks;
     for (int unsigned i = 0; i < 5; i++) locks[i] = find_lock(0, set, i, 40'h5B_0000);
     csr_write(CsrNackBackoff, 2000);
     foreach (holders[i]) rw_acquire(holders[i], 0, locks[i], 1'b0, 1'b0, $sformatf("%s: way", what));
+    nacks = rw_nacks[2];
     rw_launch(2, 0, locks[4], reader);
     wait_cycles(RwSettle);
+    if (rw_nacks[2] == nacks) error($sformatf("%s: not NACKed before the reset", what));
     rw_tile_reset(2);
     foreach (holders[i]) lock_release(holders[i], 0);
     wait_cycles(RwSettle);

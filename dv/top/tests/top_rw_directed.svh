@@ -438,6 +438,20 @@
 
   bit rw_flood_on = 1'b0;
 
+  // home grants of a reader into a group whose ACTIVE has not arrived, as the cover point
+  // cov_home_rw_grant_open_group of slice 0 sees them
+  localparam int unsigned RwHomeNode = Cfg.slice_node[0].y * Cfg.mesh_x + Cfg.slice_node[0].x;
+  int unsigned rw_open_grants = 0;
+  if (!Large && !Reduced) begin : g_rw_open_grants
+    always @(posedge clk) begin
+      if (rst_n && g_small.u_dut.u_top.gen_node[RwHomeNode].gen_slice.u_slice.u_qlock_home
+              .u_cov_qlock_home.decide && g_small.u_dut.u_top.gen_node[RwHomeNode].gen_slice
+              .u_slice.u_qlock_home.u_cov_qlock_home.rule.name() == "RuleReaderOpenGrant") begin
+        rw_open_grants++;
+      end
+    end
+  end
+
   // one window's share of a flood of ADDs on one word of slice 0
   task automatic rw_flood_window(int unsigned t, int unsigned w);
     logic [AxiDataW-1:0] data = '0;
@@ -509,22 +523,28 @@
   task automatic test_rw_poison_late_active();
     logic [LockAddrW-1:0] lock = find_lock(0, -1, 0, 40'h54_0000);
     int unsigned offsets[3] = '{0, 4, 10};
-    int unsigned path_tiles[$];
-    int unsigned wide[$];
-    path_tiles.push_back(1);
-    path_tiles.push_back(2);
-    wide = path_tiles;
-    wide.push_back(0);
+    int unsigned flooders[$];
+    bit reached[2] = '{0, 0};
     wait_init();
     csr_write(CsrRecovery, 1);
-    foreach (offsets[i]) begin
-      rw_late_active_pass(lock, path_tiles, offsets[i], 1'b1);
-      rw_late_active_pass(lock, path_tiles, offsets[i], 1'b0);
+    flooders.push_back(1);
+    flooders.push_back(2);
+
+    // step the flood and T6's launch until each pass grants T6 into the open group
+    for (int unsigned step = 0; step < 6 && !(reached[0] && reached[1]); step++) begin
+      if (step == 3) flooders.push_back(0);
+      for (int unsigned pass = 0; pass < 2; pass++) begin
+        int unsigned hits;
+        hits = rw_open_grants;
+        rw_late_active_pass(lock, flooders, offsets[step % 3], pass == 0);
+        $display("%s pass, %0d flooding tiles, T6 %0d cycles after T5: %0d open-group grants",
+                 pass == 0 ? "reset" : "clear", flooders.size(), offsets[step % 3],
+                 rw_open_grants - hits);
+        if (rw_open_grants != hits) reached[pass] = 1'b1;
+      end
     end
-    foreach (offsets[i]) begin
-      rw_late_active_pass(lock, wide, offsets[i], 1'b1);
-      rw_late_active_pass(lock, wide, offsets[i], 1'b0);
-    end
+    if (!reached[0]) error("no reset pass granted T6 into a group before its ACTIVE");
+    if (!reached[1]) error("no clear pass granted T6 into a group before its ACTIVE");
     csr_write(CsrRecovery, 0);
     wait_cycles(RwSettle);
     u_model.check_drained();

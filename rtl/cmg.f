@@ -12,6 +12,7 @@ rtl/cmg_axi_sub.sv
 rtl/cmg_gate_ctl.sv
 rtl/cmg_agent_msg.sv
 rtl/cmg_agent_next.sv
+rtl/cmg_agent_regs.sv
 rtl/cmg_agent_window.sv
 rtl/cmg_recovery.sv
 rtl/cmg_agent_core.sv
@@ -36,6 +37,9 @@ rtl/cmg_range_entries.sv
 rtl/cmg_range_home.sv
 rtl/cmg_slice_local.sv
 rtl/cmg_slice_merge.sv
+rtl/cmg_qlock_pkg.sv
+rtl/cmg_qlock_queue.sv
+rtl/cmg_qlock_decide.sv
 rtl/cmg_qlock_home.sv
 rtl/cmg_slice_dispatch.sv
 rtl/cmg_slice_events.sv

@@ -162,7 +162,8 @@ task automatic rd(int window, logic [6:0] offset, output logic [DataW-1:0] data)
 endtask
 
 // STATUS read with the value the test itself expects
-task automatic check_status(int window, cmg_status_e code, bit poison = 0, bit hold = 0);
+task automatic check_status(int window, cmg_status_e code, bit poison = 0, bit hold = 0,
+                            bit shared = 0);
   logic [DataW-1:0] data;
   logic [DataW-1:0] want;
   rd(window, WinStatus, data);
@@ -170,6 +171,7 @@ task automatic check_status(int window, cmg_status_e code, bit poison = 0, bit h
   want[StatusCodeLsb+:4] = code;
   want[StatusPoisonBit] = poison;
   want[StatusHoldBit] = hold;
+  want[StatusSharedBit] = shared;
   if (data !== want) begin
     fail($sformatf("window %0d STATUS %0h, test expects %0h", window, data, want));
   end
@@ -217,8 +219,8 @@ task automatic settle(int limit);
 endtask
 
 // LOCK_ACQ and wait for the ACQ; returns the NEXT register or -1 when refused
-task automatic acquire(int window, logic [LockAddrW-1:0] addr, output int index);
-  wr(window, WinLockAcq, DataW'(addr));
+task automatic acquire(int window, logic [LockAddrW-1:0] addr, output int index, input bit shared = 0);
+  wr(window, WinLockAcq, DataW'(addr) | (DataW'(shared) << CmdSharedBit));
   index = -1;
   if (mwin[window].st != WPending) begin
     return;

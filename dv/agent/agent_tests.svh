@@ -3,6 +3,7 @@
 localparam logic [LockAddrW-1:0] LockA = 40'h00_1234_5678;
 localparam logic [LockAddrW-1:0] LockB = 40'h7f_0000_0040;
 localparam logic [LockAddrW-1:0] LockC = 40'h00_0000_1000;
+localparam logic [DataW-1:0] AcqShared = DataW'(1) << CmdSharedBit;
 
 task automatic manual_network();
   auto_net = 0;
@@ -60,6 +61,26 @@ task automatic test_smoke();
   settle(200);
 endtask
 
+// LOCK_REL presented in this cycle, so that a delivery can be placed around it
+task automatic lock_rel_now(int window, logic [DataW-1:0] data);
+`ifdef AGENT_TILE
+  wr(window, WinLockRel, data);
+`else
+  // the beat is presented now and accepted at the end of this cycle
+  reg_wr_valid = 1'b1;
+  reg_wr.word = win_addr(window, WinLockRel) >> 3;
+  reg_wr.window = window_select(win_addr(window, WinLockRel));
+  reg_wr.data = data;
+  reg_wr.strb = '1;
+  @(posedge clk);
+  if (!reg_wr_ready) begin
+    fail("LOCK_REL not accepted in the planned cycle");
+  end
+  @(negedge clk);
+  reg_wr_valid = 1'b0;
+`endif
+endtask
+
 // forwards, grants and releases crossing in every order
 task automatic test_fwd_orders();
   int index;
@@ -110,22 +131,7 @@ task automatic test_fwd_orders();
     target = cyc + 10;
     send_fwd(index, 6, 2, 10 + offset);
     wait_cycle(target);
-`ifdef AGENT_TILE
-    wr(2, WinLockRel, 0);
-`else
-    // the beat is presented now and accepted at the end of this cycle
-    reg_wr_valid = 1'b1;
-    reg_wr.word = win_addr(2, WinLockRel) >> 3;
-    reg_wr.window = window_select(win_addr(2, WinLockRel));
-    reg_wr.data = '0;
-    reg_wr.strb = '1;
-    @(posedge clk);
-    if (!reg_wr_ready) begin
-      fail("LOCK_REL not accepted in the planned cycle");
-    end
-    @(negedge clk);
-    reg_wr_valid = 1'b0;
-`endif
+    lock_rel_now(2, 0);
     settle(200);
   end
 
@@ -1286,8 +1292,498 @@ task automatic test_lease();
   err_stall_percent = 0;
 endtask
 
-// random traffic with resets
-task automatic test_random(int operations);
+// eight LOCK_ACQ launches on free locks, granted and released, so every register must be free
+task automatic acquire_every_register(int first_window);
+  for (int k = 0; k < NumNext; k++) begin
+    wr(first_window + k, WinLockAcq, DataW'(LockC + 40'(k * 8 + 40'h400)));
+  end
+  settle(400);
+  for (int k = 0; k < NumNext; k++) begin
+    if (mwin[first_window+k].st != WPending) begin
+      fail($sformatf("window %0d not PENDING after LOCK_ACQ on a free lock", first_window + k));
+    end
+    send_grant(mwin[first_window+k].next, 1'b0, 1'b0, 1);
+  end
+  settle(400);
+  for (int k = 0; k < NumNext; k++) begin
+    check_status(first_window + k, StOk, 0, 1);
+    wr(first_window + k, WinLockRel, 0);
+  end
+  step(4);
+  for (int k = 0; k < NumNext; k++) begin
+    send_lock_rsp(MsgRelDone, mwin[first_window+k].next, 1);
+  end
+  settle(400);
+  hit("every_register_acquired");
+endtask
+
+// release of a reader window, with the REL_DONE when the register waits for one
+task automatic reader_release(int window, logic [DataW-1:0] data = 0);
+  int index;
+  index = mwin[window].next;
+  wr(window, WinLockRel, data);
+  check_status(window, StOk);
+  settle(200);
+  if (mreg[index].st == MReleasing && mreg[index].rel_seen) begin
+    send_lock_rsp(MsgRelDone, index, 1);
+    settle(200);
+  end
+endtask
+
+// a reader passes its grant to a reader successor, and tells the home of every release
+task automatic test_rw_reader();
+  int index;
+  int second;
+  longint target;
+  manual_network();
+
+  // FWD naming a reader before the GRANT: passed on the GRANT with its poison
+  acquire(0, LockA, index, 1);
+  check_status(0, StPending);
+  send_fwd(index, 9, 3, 1, 1, 0);
+  wait_read_background(0);
+  send_grant(index, 1'b1, 1'b0, 4);
+  settle(200);
+  check_status(0, StOk, 1, 1, 1);
+
+  // no second acquire of the lock in either mode
+  wr_expect(1, WinLockAcq, DataW'(LockA), 0);
+  check_status(1, StDupLock);
+  wr_expect(1, WinLockAcq, DataW'(LockA) | AcqShared, 0);
+  check_status(1, StDupLock);
+
+  // clear poison is ignored, and the register is free at once
+  wr(0, WinLockRel, 1);
+  check_status(0, StOk);
+  settle(200);
+  acquire_every_register(2);
+
+  // GRANT first, then a FWD naming a reader while HELD
+  acquire(0, LockA, index, 1);
+  send_grant(index, 1'b0, 1'b0, 2);
+  settle(200);
+  check_status(0, StOk, 0, 1, 1);
+  send_fwd(index, 10, 4, 2, 1, 0);
+  settle(200);
+  reader_release(0);
+
+  // no successor at the release, then a FWD naming a reader while RELEASING
+  acquire(0, LockB, index, 1);
+  send_grant(index, 1'b1, 1'b0, 2);
+  settle(200);
+  wr(0, WinLockRel, 1);
+  settle(200);
+  send_fwd(index, 11, 5, 2, 1, 0);
+  settle(200);
+  acquire_every_register(2);
+
+  // link-only FWD while HELD and while RELEASING: no GRANT
+  acquire(0, LockA, index, 1);
+  send_grant(index, 1'b0, 1'b0, 2);
+  step(6);
+  send_fwd(index, 12, 6, 1, 1, 1);
+  settle(200);
+  reader_release(0);
+  acquire(0, LockA, index, 1);
+  send_grant(index, 1'b1, 1'b0, 2);
+  settle(200);
+  wr(0, WinLockRel, 0);
+  settle(200);
+  send_fwd(index, 12, 7, 1, 1, 1);
+  settle(200);
+
+  // FWD naming a writer while WAITING and while RELEASING: no GRANT
+  acquire(1, LockB, index, 1);
+  send_fwd(index, 13, 1, 1, 0, 0);
+  send_grant(index, 1'b1, 1'b0, 3);
+  settle(200);
+  reader_release(1);
+  acquire(1, LockB, index, 1);
+  send_grant(index, 1'b0, 1'b0, 3);
+  settle(200);
+  wr(1, WinLockRel, 0);
+  settle(200);
+  send_fwd(index, 13, 2, 1, 0, 0);
+  settle(200);
+
+  // REL_DONE ends RELEASING
+  acquire(1, LockC, index, 1);
+  send_grant(index, 1'b0, 1'b0, 1);
+  settle(200);
+  reader_release(1);
+  acquire_every_register(2);
+
+  // a handoff GRANT from a reader tile gives a STAT, and FWD and GRANT land in one cycle
+  acquire(3, LockC, index, 1);
+  step(12);
+  send_fwd(index, 4, 4, 3, 1, 0);
+  send_grant(index, 1'b1, 1'b1, 3);
+  settle(200);
+  check_status(3, StOk, 1, 1, 1);
+  reader_release(3, 1);
+
+  // this tile is the reader successor of its own releasing register
+  acquire(0, LockA, index, 1);
+  send_grant(index, 1'b0, 1'b0, 1);
+  settle(200);
+  wr(0, WinLockRel, 0);
+  step(3);
+  acquire(1, LockA, second, 1);
+  send_fwd(index, int'(tile_id), second, 2, 1, 0);
+  settle(200);
+  check_status(1, StOk, 0, 1, 1);
+  reader_release(1);
+
+  // a writer window after a reader one shows shared 0
+  acquire(4, LockB, index);
+  send_grant(index, 1'b0, 1'b0, 1);
+  settle(200);
+  check_status(4, StOk, 0, 1, 0);
+  wr(4, WinLockRel, 0);
+  step(3);
+  send_lock_rsp(MsgRelDone, index, 1);
+  settle(200);
+
+  // FWD naming a reader in every cycle around the LOCK_REL write
+  for (int offset = -3; offset <= 3; offset++) begin
+    acquire(2, LockB, index, 1);
+    send_grant(index, 1'(offset & 1), 1'b0, 2);
+    settle(200);
+    @(negedge clk);
+    target = cyc + 10;
+    send_fwd(index, 6, 2, 10 + offset, 1, 0);
+    wait_cycle(target);
+    lock_rel_now(2, 1);
+    settle(200);
+  end
+  acquire_every_register(2);
+endtask
+
+// a writer hands the lock to readers: GRANT, ACTIVE, and ACTIVATING until ACTIVE_ACK or COUNT
+task automatic test_rw_activating();
+  int index;
+  int again;
+  int size;
+  int drain_tile;
+  manual_network();
+  size = NumTiles - 1;
+  drain_tile = NumTiles - 1;
+
+  // FWD naming a reader while WAITING, ACTIVE(open) with the grant's poison
+  acquire(0, LockA, index);
+  send_fwd(index, 9, 3, 1, 1, 0);
+  send_grant(index, 1'b1, 1'b0, 3);
+  settle(200);
+  check_status(0, StOk, 1, 1);
+  wr(0, WinLockRel, 0);
+
+  // ACTIVATING does not count for DUP_LOCK, and the new ACQ follows the ACTIVE
+  acquire(1, LockA, again);
+  if (again == index) begin
+    fail("an ACTIVATING register was reused");
+  end
+  settle(200);
+  check_status(0, StOk);
+  send_lock_rsp(MsgActiveAck, index, 2);
+  send_grant(again, 1'b0, 1'b0, 3);
+  settle(200);
+  wr(1, WinLockRel, 0);
+  step(3);
+  send_lock_rsp(MsgRelDone, again, 1);
+  settle(200);
+
+  // clear poison reaches the GRANT and the ACTIVE, and COUNT ends ACTIVATING
+  acquire(0, LockB, index);
+  send_grant(index, 1'b1, 1'b0, 2);
+  settle(200);
+  send_fwd(index, 10, 4, 2, 1, 0);
+  settle(200);
+  wr(0, WinLockRel, 1);
+  settle(200);
+  send_count(index, size, drain_tile, 5, 3);
+  settle(200);
+
+  // COUNT parked in WAITING
+  acquire(0, LockC, index);
+  send_fwd(index, 11, 1, 1, 1, 0);
+  send_count(index, 3, 7, 2, 2);
+  send_grant(index, 1'b0, 1'b1, 6);
+  settle(200);
+  wr(0, WinLockRel, 0);
+  settle(200);
+
+  // COUNT parked in HELD, with a group size of 0
+  acquire(0, LockA, index);
+  send_grant(index, 1'b1, 1'b0, 1);
+  settle(200);
+  send_fwd(index, 12, 6, 1, 1, 0);
+  send_count(index, 0, 2, 7, 3);
+  settle(200);
+  wr(0, WinLockRel, 0);
+  settle(200);
+  acquire_every_register(4);
+
+  // RELEASING, then a FWD naming a reader
+  acquire(0, LockB, index);
+  send_grant(index, 1'b1, 1'b0, 1);
+  settle(200);
+  wr(0, WinLockRel, 1);
+  settle(200);
+  send_fwd(index, 13, 0, 2, 1, 0);
+  settle(200);
+  send_count(index, size, drain_tile, 3, 2);
+  settle(200);
+
+  // COUNT while the ACTIVE(open) is still queued behind a blocked request output
+  acquire(0, LockC, index);
+  send_grant(index, 1'b0, 1'b0, 1);
+  send_fwd(index, 14, 3, 2, 1, 0);
+  settle(200);
+  req_block = 1;
+  wr(0, WinLockRel, 0);
+  step(10);
+  send_count(index, 2, 4, 4, 1);
+  step(10);
+  req_block = 0;
+  settle(200);
+  acquire_every_register(4);
+
+  // COUNT parked in ABANDONED, and the grant after the reset goes on with the policy's poison
+  auto_purge = 1;
+  for (int policy = 0; policy < 2; policy++) begin
+    csr.poison_policy = policy[0];
+    acquire(0, LockC, index);
+    send_fwd(index, 14, 2, 1, 1, 0);
+    settle(200);
+    tile_reset(2);
+    send_count(index, 5, 9, 1, 2);
+    settle(400);
+    send_grant(index, 1'b0, 1'b0, 1);
+    settle(200);
+
+    // without a COUNT the abandoned writer goes ACTIVATING
+    acquire(1, LockA, index);
+    send_fwd(index, 15, 5, 1, 1, 0);
+    settle(200);
+    tile_reset(1);
+    settle(400);
+    send_grant(index, 1'b1, 1'b1, 1);
+    settle(200);
+    send_lock_rsp(MsgActiveAck, index, 1);
+    settle(200);
+  end
+  csr.poison_policy = 0;
+  auto_purge = 0;
+
+  // every register ACTIVATING gives NO_NEXT, and an ACTIVATING lock is not DUP_LOCK
+  for (int w = 0; w < NumNext; w++) begin
+    acquire(w, LockC + 40'(w * 8), index);
+    send_fwd(index, 3, w, 1, 1, 0);
+    send_grant(index, 1'b0, 1'b0, 2);
+  end
+  settle(400);
+  for (int w = 0; w < NumNext; w++) begin
+    wr(w, WinLockRel, 0);
+  end
+  settle(400);
+  wr_expect(8, WinLockAcq, DataW'(LockB), 0);
+  check_status(8, StNoNext);
+  send_lock_rsp(MsgActiveAck, mwin[1].next, 1);
+  settle(200);
+  acquire(8, LockC, index);
+  if (index != mwin[1].next) begin
+    fail("LOCK_ACQ did not take the register freed by ACTIVE_ACK");
+  end
+  send_grant(index, 1'b0, 1'b0, 1);
+  for (int w = 0; w < NumNext; w++) begin
+    if (w != 1) begin
+      send_lock_rsp(MsgActiveAck, mwin[w].next, 1 + w);
+    end
+  end
+  settle(400);
+  wr(8, WinLockRel, 0);
+  step(3);
+  send_lock_rsp(MsgRelDone, index, 1);
+  settle(200);
+  acquire_every_register(0);
+endtask
+
+// the registers of one round of test_rw_reset, by the state each must be in at the reset
+typedef struct {
+  int index;
+  logic [LockAddrW-1:0] addr;
+} rw_slot_t;
+
+task automatic rw_take(int window, logic [LockAddrW-1:0] addr, bit shared, output rw_slot_t slot);
+  acquire(window, addr, slot.index, shared);
+  slot.addr = addr;
+endtask
+
+// tile reset with writer registers in every state
+task automatic rw_reset_writers(bit policy);
+  rw_slot_t held;
+  rw_slot_t held_reader;
+  rw_slot_t held_count;
+  rw_slot_t held_writer;
+  rw_slot_t waiting;
+  rw_slot_t backoff;
+  rw_slot_t activating;
+  rw_slot_t releasing;
+  csr.poison_policy = policy;
+  csr.nack_backoff = 16'd300;
+
+  rw_take(0, LockA, 0, held);
+  send_grant(held.index, 1'b0, 1'b0, 1);
+  rw_take(1, LockA + 40'h8, 0, held_reader);
+  send_grant(held_reader.index, 1'b1, 1'b0, 1);
+  send_fwd(held_reader.index, 12, 5, 2, 1, 0);
+  rw_take(2, LockA + 40'h10, 0, held_count);
+  send_grant(held_count.index, 1'b0, 1'b0, 1);
+  send_fwd(held_count.index, 7, 1, 2, 1, 0);
+  send_count(held_count.index, 4, 8, 3, 3);
+  rw_take(3, LockA + 40'h18, 0, held_writer);
+  send_grant(held_writer.index, 1'b1, 1'b0, 1);
+  send_fwd(held_writer.index, 2, 2, 2, 0, 0);
+  rw_take(4, LockA + 40'h20, 0, waiting);
+  send_fwd(waiting.index, 11, 6, 2, 1, 0);
+  rw_take(5, LockA + 40'h28, 0, backoff);
+  rw_take(6, LockA + 40'h30, 0, activating);
+  send_grant(activating.index, 1'b1, 1'b0, 1);
+  send_fwd(activating.index, 3, 0, 2, 1, 0);
+  rw_take(7, LockA + 40'h38, 0, releasing);
+  send_grant(releasing.index, 1'b1, 1'b0, 1);
+  settle(300);
+  wr(6, WinLockRel, 0);
+  wr(7, WinLockRel, 1);
+  settle(300);
+  send_lock_rsp(MsgNack, backoff.index, 1);
+  step(5);
+
+  tile_reset(2);
+  wait_purges_sent();
+
+  // answers to the registers left running
+  send_count(waiting.index, 6, 10, 4, 1);
+  send_grant(waiting.index, 1'b0, 1'b0, 4);
+  send_lock_rsp(MsgActiveAck, held_reader.index, 2);
+  send_count(activating.index, 7, 13, 5, 2);
+  send_lock_rsp(MsgRelDone, held.index, 3);
+  send_fwd(releasing.index, 9, 7, 3, 1, 0);
+  step(20);
+  send_purge_dones();
+  settle(400);
+  send_lock_rsp(MsgActiveAck, releasing.index, 1);
+  settle(400);
+  csr.nack_backoff = NackBackoffReset;
+  acquire_every_register(8);
+endtask
+
+// tile reset with reader registers in every state but ACTIVATING
+task automatic rw_reset_readers(bit policy);
+  rw_slot_t held;
+  rw_slot_t held_reader;
+  rw_slot_t held_link;
+  rw_slot_t waiting_reader;
+  rw_slot_t waiting;
+  rw_slot_t backoff;
+  rw_slot_t releasing;
+  rw_slot_t waiting_writer;
+  csr.poison_policy = policy;
+  csr.nack_backoff = 16'd300;
+
+  rw_take(0, LockB, 1, held);
+  send_grant(held.index, 1'b1, 1'b0, 1);
+  rw_take(1, LockB + 40'h8, 1, held_reader);
+  send_grant(held_reader.index, 1'b0, 1'b0, 1);
+  send_fwd(held_reader.index, 12, 5, 2, 1, 0);
+  rw_take(2, LockB + 40'h10, 1, held_link);
+  send_grant(held_link.index, 1'b1, 1'b0, 1);
+  send_fwd(held_link.index, 7, 1, 2, 1, 1);
+  rw_take(3, LockB + 40'h18, 1, waiting_reader);
+  send_fwd(waiting_reader.index, 2, 2, 2, 1, 0);
+  rw_take(4, LockB + 40'h20, 1, waiting);
+  rw_take(5, LockB + 40'h28, 1, backoff);
+  rw_take(6, LockB + 40'h30, 1, releasing);
+  send_grant(releasing.index, 1'b1, 1'b0, 1);
+  rw_take(7, LockB + 40'h38, 1, waiting_writer);
+  send_fwd(waiting_writer.index, 4, 3, 2, 0, 0);
+  settle(300);
+  wr(6, WinLockRel, 0);
+  settle(300);
+  send_lock_rsp(MsgNack, backoff.index, 1);
+  step(5);
+
+  tile_reset(3);
+  wait_purges_sent();
+
+  // abandoned readers pass and release with the poison of their grants only
+  send_grant(waiting_reader.index, 1'b1, 1'b0, 1);
+  send_grant(waiting.index, 1'b0, 1'b1, 2);
+  send_grant(waiting_writer.index, 1'b1, 1'b0, 3);
+  send_fwd(releasing.index, 8, 6, 2, 1, 1);
+  send_lock_rsp(MsgRelDone, held.index, 4);
+  step(20);
+  send_purge_dones();
+  settle(400);
+  send_fwd(waiting.index, 10, 0, 1, 1, 0);
+  settle(400);
+  csr.nack_backoff = NackBackoffReset;
+  acquire_every_register(8);
+endtask
+
+// a second reset finds abandoned registers of both modes, and a queued ACTIVE leads the PURGE
+task automatic rw_reset_abandoned(bit policy);
+  rw_slot_t writer;
+  rw_slot_t reader;
+  rw_slot_t nacked;
+  rw_slot_t queued;
+  csr.poison_policy = policy;
+  rw_take(0, LockC, 0, writer);
+  send_fwd(writer.index, 5, 4, 1, 1, 0);
+  rw_take(1, LockC + 40'h8, 1, reader);
+  send_fwd(reader.index, 6, 3, 1, 1, 0);
+  rw_take(2, LockC + 40'h10, 1, nacked);
+  settle(300);
+  tile_reset(2);
+  wait_purges_sent();
+  send_purge_dones();
+  settle(400);
+
+  rw_take(3, LockA, 0, queued);
+  send_grant(queued.index, 1'b1, 1'b0, 1);
+  send_fwd(queued.index, 9, 2, 2, 1, 0);
+  settle(300);
+  req_block = 1;
+  wr(3, WinLockRel, 1);
+  step(4);
+  tile_reset(1);
+  step(6);
+  req_block = 0;
+  wait_purges_sent();
+  send_count(writer.index, 1, 11, 6, 1);
+  send_grant(writer.index, 1'b0, 1'b1, 2);
+  send_grant(reader.index, 1'b0, 1'b0, 3);
+  send_lock_rsp(MsgNack, nacked.index, 1);
+  step(10);
+  send_purge_dones();
+  settle(400);
+  send_lock_rsp(MsgActiveAck, queued.index, 1);
+  settle(400);
+  acquire_every_register(8);
+endtask
+
+task automatic test_rw_reset();
+  manual_network();
+  for (int policy = 0; policy < 2; policy++) begin
+    rw_reset_writers(policy[0]);
+    rw_reset_readers(policy[0]);
+    rw_reset_abandoned(policy[0]);
+  end
+  csr.poison_policy = 0;
+endtask
+
+// random traffic with resets, in both lock modes when asked
+task automatic test_random(int operations, bit both_modes = 0);
   logic [LockAddrW-1:0] locks[6];
   locks = '{LockA, LockB, LockC, LockC + 40'h8, LockA + 40'h100, 40'hff_ffff_fff8};
   set_operands();
@@ -1296,6 +1792,7 @@ task automatic test_random(int operations);
   rsp_stall_percent = $urandom_range(30, 0);
   csr.nack_backoff = 16'($urandom_range(40, 0));
   csr.poison_policy = $urandom_range(1, 0);
+  rw_net = both_modes;
   for (int op = 0; op < operations; op++) begin
     int w;
     int pick;
@@ -1362,7 +1859,7 @@ task automatic test_random(int operations);
       bit may_pass;
       may_pass = 0;
       foreach (mreg[i]) begin
-        if (mreg[i].st inside {MReleasing, MAbandoned}) begin
+        if (mreg[i].st inside {MReleasing, MAbandoned, MActivating}) begin
           may_pass = 1;
         end
       end
@@ -1379,6 +1876,9 @@ task automatic test_random(int operations);
           data = DataW'(locks[$urandom_range(5, 0)]);
           if ($urandom_range(19, 0) == 0) begin
             data[2:0] = 3'($urandom_range(7, 1));
+          end
+          if (both_modes) begin
+            data[CmdSharedBit] = 1'($urandom);
           end
         end
         WinLockRel: data = 64'($urandom_range(1, 0));
@@ -1536,6 +2036,22 @@ task automatic run_test(string name);
       require_cover("random_reset_in_recovery random_reset_in_backoff");
     end
     "random_long": test_random(12000);
+    "rw_reader": begin
+      test_rw_reader();
+      require_cover("reader_pass_on_grant reader_pass_on_fwd_held reader_pass_on_fwd_releasing reader_freed_by_fwd reader_fwd_link_only reader_fwd_writer reader_release_with_successor reader_release_by_rel reader_clear_ignored reader_pass_sent self_handoff stat every_register_acquired");
+    end
+    "rw_activating": begin
+      test_rw_activating();
+      require_cover("writer_grants_readers_open writer_grants_readers_parked_count count_parked_in_MWaiting count_parked_in_MHeld count_parked_in_MAbandoned count_ends_activating count_while_active_open_owed activating_to_free_by_ack active_open active_count status_StNoNext every_register_acquired");
+    end
+    "rw_reset": begin
+      test_rw_reset();
+      require_cover("reset_in_MWaiting_writer reset_in_MBackoff_writer reset_in_MHeld_writer reset_in_MReleasing_writer reset_in_MAbandoned_writer reset_in_MActivating_writer reset_in_MWaiting_reader reset_in_MBackoff_reader reset_in_MHeld_reader reset_in_MReleasing_reader reset_in_MAbandoned_reader reset_with_active_owed reader_pass_on_abandoned_grant reader_abandoned_released count_parked_in_MAbandoned reset_held_poison_policy reset_held_release_policy recovery_done every_register_acquired");
+    end
+    "rw_random": begin
+      test_random(3000, 1);
+      require_cover("random_reset_in_recovery reader_pass_on_grant writer_grants_readers_open writer_grants_readers_parked_count count_ends_activating activating_to_free_by_ack reader_release_with_successor rel_shared");
+    end
     default: fail($sformatf("no test named %s", name));
   endcase
 endtask

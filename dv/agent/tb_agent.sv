@@ -231,15 +231,41 @@ module tb_agent;
   endfunction
 
   function automatic cmg_req_flit_t lock_msg(cmg_msg_e mtype, logic [LockAddrW-1:0] addr, int index,
-                                             logic poison, logic [StatW-1:0] wait_cycles);
+                                             logic poison, logic [StatW-1:0] wait_cycles,
+                                             logic shared = 1'b0, logic has_succ = 1'b0);
     cmg_req_flit_t flit;
     cmg_lock_req_t body;
     body = '0;
     body.lock_addr = addr;
     body.poison = poison;
     body.wait_cycles = wait_cycles;
+    body.shared = shared;
+    body.has_succ = has_succ;
     flit = '0;
     flit.hdr.mtype = mtype;
+    flit.hdr.dst = Cfg.slice_node[lock_slice(addr)];
+    flit.hdr.src = tile_id;
+    flit.hdr.tag = TagW'(index);
+    flit.payload = body;
+    return flit;
+  endfunction
+
+  // ACTIVE(open) with size 0 and no drain writer, or ACTIVE(k, W)
+  function automatic cmg_req_flit_t active_msg(logic [LockAddrW-1:0] addr, int index, logic poison,
+                                               bit open, int size, int drain_tile, int drain_next);
+    cmg_req_flit_t flit;
+    cmg_lock_req_t body;
+    body = '0;
+    body.lock_addr = addr;
+    body.poison = poison;
+    body.open = open;
+    if (!open) begin
+      body.group_size = GroupSizeW'(size);
+      body.drain_tile = TileIdW'(drain_tile);
+      body.drain_next = NextW'(drain_next);
+    end
+    flit = '0;
+    flit.hdr.mtype = MsgActive;
     flit.hdr.dst = Cfg.slice_node[lock_slice(addr)];
     flit.hdr.src = tile_id;
     flit.hdr.tag = TagW'(index);
@@ -310,14 +336,34 @@ module tb_agent;
     deliveries.push_back(item);
   endfunction
 
-  function automatic void send_fwd(int index, int succ_tile, int succ_next, int delay);
+  function automatic void send_fwd(int index, int succ_tile, int succ_next, int delay,
+                                   bit succ_shared = 0, bit link_only = 0);
     cmg_fwd_flit_t flit;
     cmg_fwd_t body;
     body = '0;
     body.succ_tile = TileIdW'(succ_tile);
     body.succ_next = NextW'(succ_next);
+    body.succ_shared = succ_shared;
+    body.link_only = link_only;
     flit = '0;
     flit.hdr.mtype = MsgFwd;
+    flit.hdr.dst = tile_node(tile_id);
+    flit.hdr.src = TileIdW'(slice_tile(lock_slice(mreg[index].addr)));
+    flit.hdr.tag = TagW'(index);
+    flit.payload = body;
+    schedule_delivery(1'b1, flit, '0, delay);
+  endfunction
+
+  function automatic void send_count(int index, int size, int drain_tile, int drain_next,
+                                     int delay);
+    cmg_fwd_flit_t flit;
+    cmg_fwd_t body;
+    body = '0;
+    body.succ_tile = TileIdW'(drain_tile);
+    body.succ_next = NextW'(drain_next);
+    body.group_size = GroupSizeW'(size);
+    flit = '0;
+    flit.hdr.mtype = MsgCount;
     flit.hdr.dst = tile_node(tile_id);
     flit.hdr.src = TileIdW'(slice_tile(lock_slice(mreg[index].addr)));
     flit.hdr.tag = TagW'(index);
@@ -404,27 +450,38 @@ module tb_agent;
     MBackoff,
     MHeld,
     MReleasing,
-    MAbandoned
+    MAbandoned,
+    MActivating
   } mstate_e;
 
   typedef struct {
     mstate_e st;
     logic [LockAddrW-1:0] addr;
+    bit shared;
     int window;
     bit succ_known;
     int succ_tile;
     int succ_next;
+    bit succ_shared;
+    bit succ_link;
     bit poison;
     bit passing;
+    bit active_owed;
+    bit count_parked;
+    int count_size;
+    int drain_tile;
+    int drain_next;
     bit rel_out;
     bit rel_seen;
     longint first_inject;
     bit fwd_planned;
     bit fwd_delivered;
+    bit count_planned;
   } mreg_t;
 
   typedef struct {
     logic [LockAddrW-1:0] addr;
+    bit shared;
     int window;
     bit abandoned;
   } munres_t;
@@ -452,6 +509,7 @@ module tb_agent;
     mop_e op;
     cmg_status_e code;
     bit poison;
+    bit shared;
     int next;
     int items;
     int domain;
@@ -468,7 +526,9 @@ module tb_agent;
     XGrant,
     XStat,
     XPurge,
-    XWake
+    XWake,
+    XActive,
+    XPass
   } xkind_e;
 
   typedef struct {
@@ -479,6 +539,9 @@ module tb_agent;
     bit optional;
     bit ordered;
     bit recovery;
+    bit succ_either;
+    bit strict;
+    int serial;
     int index;
     xkind_e kind;
     longint earliest;
@@ -540,12 +603,18 @@ module tb_agent;
   int poison_percent = 10;
   int delay_max = 30;
 
+  // reader successors, link-only FWDs and COUNTs, only when both modes run
+  bit rw_net = 1'b0;
+  int reader_succ_percent = 50;
+  int count_percent = 40;
+
   function automatic logic [DataW-1:0] status_word(mwin_t window);
     logic [DataW-1:0] word;
     word = '0;
     word[StatusCodeLsb+:4] = window.code;
     word[StatusPoisonBit] = window.poison;
     word[StatusHoldBit] = window.st inside {WHoldLock, WHoldRange};
+    word[StatusSharedBit] = window.st == WHoldLock && window.shared;
     return word;
   endfunction
 
@@ -553,17 +622,26 @@ module tb_agent;
     mreg_t item;
     item.st = MFree;
     item.addr = '0;
+    item.shared = 0;
     item.window = 0;
     item.succ_known = 0;
     item.succ_tile = 0;
     item.succ_next = 0;
+    item.succ_shared = 0;
+    item.succ_link = 0;
     item.poison = 0;
     item.passing = 0;
+    item.active_owed = 0;
+    item.count_parked = 0;
+    item.count_size = 0;
+    item.drain_tile = 0;
+    item.drain_next = 0;
     item.rel_out = 0;
     item.rel_seen = 0;
     item.first_inject = 0;
     item.fwd_planned = 0;
     item.fwd_delivered = 0;
+    item.count_planned = 0;
     return item;
   endfunction
 
@@ -573,6 +651,7 @@ module tb_agent;
     item.op = OLock;
     item.code = StIdle;
     item.poison = 0;
+    item.shared = 0;
     item.next = 0;
     item.items = 0;
     item.domain = 0;
@@ -606,6 +685,8 @@ module tb_agent;
     w_handshakes.delete();
   endfunction
 
+  int expect_serial = 0;
+
   function automatic void expect_msg(expect_t item);
     pool.push_back(item);
   endfunction
@@ -619,6 +700,9 @@ module tb_agent;
     item.optional = 0;
     item.ordered = 0;
     item.recovery = 0;
+    item.succ_either = 0;
+    item.strict = 0;
+    item.serial = expect_serial++;
     item.earliest = 0;
     item.kind = kind;
     item.index = index;
@@ -659,28 +743,113 @@ module tb_agent;
                    StOk, poison, 1'b1, '0);
   endfunction
 
-  // a held lock leaves its NEXT register: GRANT to a known successor, else REL
-  function automatic void release_reg(int index, logic poison, bit ordered, bit recovery,
-                                      longint deadline);
+  // A reader passes its grant within six cycles of receiving it. The reader-to-reader bound of
+  // 2h' + 10 from the granted reader's wake leaves no more once the mesh and the wake are counted.
+  localparam int ReaderPassBudget = 6;
+
+  function automatic bit owed_on(bit response);
+    foreach (pool[i]) begin
+      if (pool[i].response == response) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic bit reader_may_pass(int index);
+    return mreg[index].succ_known && mreg[index].succ_shared && !mreg[index].succ_link;
+  endfunction
+
+  // ACTIVE after a writer's GRANT to a reader, open unless a COUNT is parked
+  function automatic void expect_active(int index, bit recovery);
     expect_t item;
-    mreg[index].st = MReleasing;
+    bit open;
+    bit quiet;
+    open = !mreg[index].count_parked;
+    quiet = budget_checks && req_stall_percent == 0 && rsp_stall_percent == 0 && !req_block;
+    foreach (pool[i]) begin
+      if (!(pool[i].kind == XGrant && pool[i].index == index)) begin
+        quiet = 0;
+      end
+    end
+    item = new_expect(XActive, index);
+    item.req = active_msg(mreg[index].addr, index, mreg[index].poison, open, mreg[index].count_size,
+                          mreg[index].drain_tile, mreg[index].drain_next);
+    item.recovery = recovery;
+    item.strict = quiet;
+    expect_msg(item);
+    mreg[index].active_owed = 1;
+    if (open) begin
+      mreg[index].st = MActivating;
+      hit("writer_grants_readers_open");
+    end else begin
+      hit("writer_grants_readers_parked_count");
+    end
+  endfunction
+
+  // a reader hands its grant to a reader successor; leaving frees the register once it is sent
+  function automatic void reader_pass(int index, bit leaving);
+    expect_t item;
+    item = new_expect(leaving ? XGrant : XPass, index);
+    item.response = 1;
+    item.rsp = successor_grant(index, mreg[index].poison);
+    if (budget_checks && rsp_stall_percent == 0 && !owed_on(1)) begin
+      item.deadline = cyc + ReaderPassBudget;
+    end
+    expect_msg(item);
+    if (leaving) begin
+      mreg[index].st = MReleasing;
+      mreg[index].passing = 1;
+    end
+  endfunction
+
+  // a held lock leaves its NEXT register, by LOCK_REL, by a tile reset or on an abandoned grant
+  function automatic void release_reg(int index, logic poison, bit ordered, bit recovery,
+                                      longint accepted);
+    expect_t item;
     mreg[index].poison = poison;
     mreg[index].rel_seen = 0;
+
+    // a reader always sends REL, and is free at once when it knows a successor
+    if (mreg[index].shared) begin
+      item = new_expect(XRel, mreg[index].succ_known ? -1 : index);
+      item.req = lock_msg(MsgRel, mreg[index].addr, index, poison, '0, 1'b1,
+                          mreg[index].succ_known);
+      item.ordered = ordered;
+      item.recovery = recovery;
+      item.deadline = accepted >= 0 ? launch_deadline(accepted, 0) : -1;
+      expect_msg(item);
+      if (mreg[index].succ_known) begin
+        mreg[index].st = MFree;
+        mreg[index].succ_known = 0;
+        hit("reader_release_with_successor");
+      end else begin
+        mreg[index].st = MReleasing;
+        mreg[index].rel_out = 1;
+        hit("reader_release_by_rel");
+      end
+      return;
+    end
+
+    mreg[index].st = MReleasing;
     if (mreg[index].succ_known) begin
       item = new_expect(XGrant, index);
       item.response = 1;
       item.rsp = successor_grant(index, poison);
       item.ordered = ordered;
-      item.deadline = deadline;
+      item.deadline = accepted >= 0 ? launch_deadline(accepted, 1) : -1;
       mreg[index].passing = 1;
       expect_msg(item);
       hit("release_to_successor");
+      if (mreg[index].succ_shared) begin
+        expect_active(index, recovery);
+      end
     end else begin
       item = new_expect(XRel, index);
       item.req = lock_msg(MsgRel, mreg[index].addr, index, poison, '0);
       item.ordered = ordered;
       item.recovery = recovery;
-      item.deadline = deadline;
+      item.deadline = accepted >= 0 ? launch_deadline(accepted, 0) : -1;
       mreg[index].rel_out = 1;
       expect_msg(item);
       hit("release_by_rel");
@@ -712,11 +881,16 @@ module tb_agent;
     return count - unresolved.size();
   endfunction
 
+  // a register that turns FREE as soon as its owed GRANT or ACTIVE(k, W) is queued
+  function automatic bit reg_leaving(int index);
+    return mreg[index].st == MReleasing && (mreg[index].passing || mreg[index].active_owed);
+  endfunction
+
   function automatic int passing_regs();
     int count;
     count = 0;
     foreach (mreg[i]) begin
-      if (mreg[i].passing) begin
+      if (mreg[i].passing || reg_leaving(i)) begin
         count++;
       end
     end
@@ -737,6 +911,7 @@ module tb_agent;
     mwin[w].st = WDone;
     mwin[w].code = code;
     mwin[w].poison = 0;
+    mwin[w].shared = 0;
     hit($sformatf("status_%s", code.name()));
   endfunction
 
@@ -745,6 +920,7 @@ module tb_agent;
     mwin[w].op = op;
     mwin[w].code = StPending;
     mwin[w].poison = 0;
+    mwin[w].shared = 0;
   endfunction
 
   function automatic void expect_launch(cmg_req_flit_t flit, longint accepted);
@@ -814,8 +990,10 @@ module tb_agent;
     unique case (offset)
       WinLockAcq: begin
         logic [LockAddrW-1:0] addr;
+        bit shared;
         expect_t item;
         addr = value[LockAddrW-1:0];
+        shared = value[CmdSharedBit];
         if (addr[2:0] != 0) begin
           window_done(w, StMisuse);
         end else if (lock_dup(addr)) begin
@@ -828,9 +1006,10 @@ module tb_agent;
         end else begin
           window_pending(w, OLock);
           mwin[w].next = -1;
-          unresolved.push_back('{addr: addr, window: w, abandoned: 0});
+          unresolved.push_back('{addr: addr, shared: shared, window: w, abandoned: 0});
+          hit(shared ? "launch_acq_shared" : "launch_acq_exclusive");
           item = new_expect(XLaunch, -1);
-          item.req = lock_msg(MsgAcq, addr, 0, 1'b0, '0);
+          item.req = lock_msg(MsgAcq, addr, 0, 1'b0, '0, shared);
           item.tag_any = 1;
           item.ordered = 1;
           item.deadline = launch_deadline(accepted, 0);
@@ -845,8 +1024,12 @@ module tb_agent;
           if (mreg[index].st != MHeld) begin
             fail($sformatf("model: window %0d holds with NEXT %0d not HELD", w, index));
           end
-          release_reg(index, mreg[index].poison && !value[CmdClearPoisonBit], 1, 0, launch_deadline(
-                      accepted, mreg[index].succ_known));
+          // the clear bit means nothing to a reader
+          if (mreg[index].shared && value[CmdClearPoisonBit] && mreg[index].poison) begin
+            hit("reader_clear_ignored");
+          end
+          release_reg(index, mreg[index].poison && (mreg[index].shared || !value[CmdClearPoisonBit]),
+                      1, 0, accepted);
           window_done(w, StOk);
         end else begin
           window_done(w, StNotHeld);
@@ -1040,11 +1223,51 @@ module tb_agent;
     return tile;
   endfunction
 
+  // the FWD that the home sends to this register, and for a writer leading readers maybe a COUNT
+  function automatic void plan_fwd(int index, int base, int low, int high);
+    int succ_tile;
+    int succ_next;
+    int delay;
+    bit succ_shared;
+    bit link_only;
+    succ_tile = other_tile();
+    succ_next = rw_net ? index : $urandom_range(NumNext - 1, 0);
+    delay = base + rand_delay(low, high);
+    succ_shared = 0;
+    link_only = 0;
+    if (rw_net) begin
+      succ_shared = $urandom_range(99, 0) < reader_succ_percent;
+      link_only = succ_shared && mreg[index].shared && $urandom_range(1, 0);
+    end
+    mreg[index].fwd_planned = 1;
+    send_fwd(index, succ_tile, succ_next, delay, succ_shared, link_only);
+    if (succ_shared && !mreg[index].shared && $urandom_range(99, 0) < count_percent) begin
+      mreg[index].count_planned = 1;
+      send_count(index, $urandom_range(NumTiles - 1, 0), other_tile(),
+                 $urandom_range(NumNext - 1, 0), delay + rand_delay(0, 3 * delay_max));
+    end
+  endfunction
+
+  // ACTIVATING ends on exactly one of ACTIVE_ACK or COUNT
+  function automatic void plan_activating(int index);
+    if (!auto_net || mreg[index].count_planned) begin
+      return;
+    end
+    if ($urandom_range(1, 0) == 0) begin
+      send_lock_rsp(MsgActiveAck, index, rand_delay(1, delay_max));
+    end else begin
+      mreg[index].count_planned = 1;
+      send_count(index, $urandom_range(NumTiles - 1, 0), other_tile(),
+                 $urandom_range(NumNext - 1, 0), rand_delay(1, delay_max));
+    end
+  endfunction
+
   function automatic void plan_acquire(int index);
     int grant_delay;
     bit handoff;
     mreg[index].fwd_planned   = 0;
     mreg[index].fwd_delivered = 0;
+    mreg[index].count_planned = 0;
     if (!auto_net) begin
       return;
     end
@@ -1056,12 +1279,9 @@ module tb_agent;
     grant_delay = rand_delay(2, delay_max);
     send_grant(index, $urandom_range(99, 0) < poison_percent, handoff, grant_delay);
     if ($urandom_range(99, 0) < fwd_before_percent) begin
-      mreg[index].fwd_planned = 1;
-      send_fwd(index, other_tile(), $urandom_range(NumNext - 1, 0), rand_delay(1, grant_delay));
+      plan_fwd(index, 0, 1, grant_delay);
     end else if ($urandom_range(99, 0) < fwd_after_percent) begin
-      mreg[index].fwd_planned = 1;
-      send_fwd(index, other_tile(), $urandom_range(NumNext - 1, 0), grant_delay + rand_delay(
-               0, 4 * delay_max));
+      plan_fwd(index, grant_delay, 0, 4 * delay_max);
     end
   endfunction
 
@@ -1070,8 +1290,7 @@ module tb_agent;
       return;
     end
     if ($urandom_range(99, 0) < late_fwd_percent) begin
-      mreg[index].fwd_planned = 1;
-      send_fwd(index, other_tile(), $urandom_range(NumNext - 1, 0), rand_delay(1, delay_max));
+      plan_fwd(index, 0, 1, delay_max);
     end else begin
       send_lock_rsp(MsgRelDone, index, rand_delay(1, delay_max));
     end
@@ -1124,7 +1343,7 @@ module tb_agent;
   // an optional REL of the register is dropped, since it would have left ahead of the ACQ.
   function automatic void detach_grant(int index);
     foreach (pool[i]) begin
-      if (pool[i].kind == XGrant && pool[i].index == index) begin
+      if (pool[i].kind inside {XGrant, XActive, XPass} && pool[i].index == index) begin
         pool[i].index = -1;
       end
     end
@@ -1144,6 +1363,15 @@ module tb_agent;
     if (item.tag_any) begin
       want.hdr.tag = '0;
       got.hdr.tag  = '0;
+    end
+    if (item.succ_either) begin
+      cmg_lock_req_t body;
+      body = cmg_lock_req_t'(want.payload);
+      body.has_succ = 1'b0;
+      want.payload = body;
+      body = cmg_lock_req_t'(got.payload);
+      body.has_succ = 1'b0;
+      got.payload = body;
     end
     return want == got;
   endfunction
@@ -1200,6 +1428,17 @@ module tb_agent;
       MsgAcq: begin
         int index;
         index = int'(flit.hdr.tag);
+        // a new ACQ of a lock leaves behind every REL and ACTIVE of that lock owed before it
+        foreach (pool[i]) begin
+          cmg_lock_req_t owed;
+          owed = cmg_lock_req_t'(pool[i].req.payload);
+          if (pool[i].kind inside {XRel, XActive} && !pool[i].optional &&
+              pool[i].serial < item.serial &&
+              owed.lock_addr == flit.payload[ReqPayloadW-1-:LockAddrW]) begin
+            fail($sformatf("ACQ of lock %0h sent ahead of the owed %s of that lock",
+                           owed.lock_addr, pool[i].req.hdr.mtype.name()));
+          end
+        end
         if (item.kind == XLaunch) begin
           int u;
           u = -1;
@@ -1212,15 +1451,16 @@ module tb_agent;
           if (u < 0) begin
             fail("ACQ without a launch");
           end
-          if (index >= NumNext || !(mreg[index].st == MFree || mreg[index].passing)) begin
+          if (index >= NumNext || !(mreg[index].st == MFree || reg_leaving(index))) begin
             fail($sformatf("ACQ uses NEXT register %0d, which is not free", index));
           end
-          if (mreg[index].passing) begin
+          if (reg_leaving(index)) begin
             detach_grant(index);
           end
           mreg[index] = empty_reg();
           mreg[index].st = unresolved[u].abandoned ? MAbandoned : MWaiting;
           mreg[index].addr = unresolved[u].addr;
+          mreg[index].shared = unresolved[u].shared;
           mreg[index].window = unresolved[u].window;
           mreg[index].first_inject = cyc;
           if (!unresolved[u].abandoned) begin
@@ -1241,17 +1481,55 @@ module tb_agent;
       end
       MsgRel: begin
         int index;
+        cmg_lock_req_t body;
         index = item.index;
-        mreg[index].rel_out = 0;
-        mreg[index].rel_seen = 1;
-        if (!item.optional) begin
-          plan_release(index);
+        body  = cmg_lock_req_t'(flit.payload);
+        if (index >= 0) begin
+          mreg[index].rel_out = 0;
+          mreg[index].rel_seen = 1;
+          if (!item.optional) begin
+            plan_release(index);
+          end
+        end
+        hit(body.shared ? "rel_shared" : "rel_exclusive");
+      end
+      MsgActive: begin
+        int index;
+        cmg_lock_req_t body;
+        index = item.index;
+        body  = cmg_lock_req_t'(flit.payload);
+        if (item.optional) begin
+          hit("active_open_sent_before_count");
+        end else if (index >= 0) begin
+          foreach (pool[i]) begin
+            if (item.strict && pool[i].kind == XGrant && pool[i].index == index) begin
+              fail("ACTIVE sent ahead of the GRANT to the first reader");
+            end
+          end
+          for (int i = pool.size() - 1; i >= 0; i--) begin
+            if (pool[i].kind == XActive && pool[i].index == index && pool[i].optional) begin
+              pool.delete(i);
+              hit("active_open_dropped_for_count");
+            end
+          end
+          mreg[index].active_owed = 0;
+          if (body.open) begin
+            hit("active_open");
+            plan_activating(index);
+          end else begin
+            hit("active_count");
+            if (!mreg[index].passing) begin
+              mreg[index].st = MFree;
+              mreg[index].succ_known = 0;
+            end
+          end
         end
       end
       MsgPurge: begin
         foreach (pool[i]) begin
-          if (pool[i].kind == XRel && pool[i].recovery && !pool[i].optional) begin
-            fail("PURGE sent before the recovery REL of a held lock");
+          if (pool[i].kind inside {XRel, XActive} && pool[i].recovery && !pool[i].optional) begin
+            fail($sformatf("PURGE sent before the %s of a lock held at the tile reset",
+                           pool[i].req.hdr.mtype.name()));
           end
         end
         for (int k = pool.size() - 1; k >= 0; k--) begin
@@ -1312,13 +1590,24 @@ module tb_agent;
       end
     end
     pool.delete(found);
-    if (item.index < 0) begin
+    if (item.kind == XPass) begin
+      hit("reader_pass_sent");
+    end else if (item.index < 0) begin
       hit("grant_after_next_reused");
     end else begin
       mreg[item.index].passing = 0;
-      mreg[item.index].st = MFree;
-      mreg[item.index].succ_known = 0;
-      hit("next_releasing_to_free_by_grant");
+      if (!mreg[item.index].active_owed && mreg[item.index].st != MActivating) begin
+        mreg[item.index].st = MFree;
+        mreg[item.index].succ_known = 0;
+        hit("next_releasing_to_free_by_grant");
+      end
+      // the ACTIVE follows in the next cycle
+      foreach (pool[i]) begin
+        if (pool[i].kind == XActive && pool[i].index == item.index && pool[i].strict) begin
+          pool[i].earliest = cyc + 1;
+          pool[i].deadline = cyc + 1;
+        end
+      end
       // a REL not yet sent may be dropped once the GRANT has gone
       for (int i = pool.size() - 1; i >= 0; i--) begin
         if (pool[i].kind == XRel && pool[i].index == item.index) begin
@@ -1340,44 +1629,126 @@ module tb_agent;
   // ---------------------------------------------------------------------------
   // incoming messages
 
+  // a writer leading a reader group learns the group's size and drain writer
+  function automatic void deliver_count(int index, cmg_fwd_t body);
+    expect_t item;
+    if (mreg[index].shared || !mreg[index].succ_known || !mreg[index].succ_shared ||
+        mreg[index].count_parked) begin
+      fail($sformatf("test bug: COUNT to NEXT %0d, which leads no reader group", index));
+    end
+    mreg[index].count_parked = 1;
+    mreg[index].count_size = int'(body.group_size);
+    mreg[index].drain_tile = int'(body.succ_tile);
+    mreg[index].drain_next = int'(body.succ_next);
+    unique case (mreg[index].st)
+      MWaiting, MHeld, MAbandoned: hit($sformatf("count_parked_in_%s", mreg[index].st.name()));
+      MActivating: begin
+        // an ACTIVE(open) still queued may leave first or not at all
+        foreach (pool[i]) begin
+          if (pool[i].kind == XActive && pool[i].index == index) begin
+            pool[i].optional = 1;
+            pool[i].deadline = -1;
+            hit("count_while_active_open_owed");
+          end
+        end
+        item = new_expect(XActive, index);
+        item.req = active_msg(mreg[index].addr, index, mreg[index].poison, 1'b0,
+                              mreg[index].count_size, mreg[index].drain_tile,
+                              mreg[index].drain_next);
+        expect_msg(item);
+        mreg[index].active_owed = 1;
+        mreg[index].st = MReleasing;
+        hit("count_ends_activating");
+      end
+      default: fail($sformatf("test bug: COUNT to NEXT %0d in %s", index, mreg[index].st.name()));
+    endcase
+  endfunction
+
   function automatic void deliver_fwd(cmg_fwd_flit_t flit);
     int index;
     cmg_fwd_t body;
     if (verbose) begin
-      $display("%0d: deliver FWD tag %0h payload %0h", cyc, flit.hdr.tag, flit.payload);
+      $display("%0d: deliver %s tag %0h payload %0h", cyc, flit.hdr.mtype.name(), flit.hdr.tag,
+               flit.payload);
     end
     index = int'(flit.hdr.tag[NextW-1:0]);
     body = cmg_fwd_t'(flit.payload);
+    if (flit.hdr.mtype == MsgCount) begin
+      deliver_count(index, body);
+      return;
+    end
     mreg[index].fwd_delivered = 1;
+    if (body.link_only && (!body.succ_shared || !mreg[index].shared)) begin
+      fail("test bug: link-only FWD to a writer or naming a writer");
+    end
+    if (mreg[index].shared) begin
+      hit(body.link_only ? "reader_fwd_link_only" :
+          body.succ_shared ? "reader_fwd_reader" : "reader_fwd_writer");
+    end else if (body.succ_shared) begin
+      hit("writer_fwd_reader");
+    end
     unique case (mreg[index].st)
       MWaiting, MHeld, MAbandoned: begin
         if (mreg[index].succ_known) begin
           fail("test bug: second FWD");
         end
-        mreg[index].succ_known = 1;
-        mreg[index].succ_tile  = int'(body.succ_tile);
-        mreg[index].succ_next  = int'(body.succ_next);
+        mreg[index].succ_known  = 1;
+        mreg[index].succ_tile   = int'(body.succ_tile);
+        mreg[index].succ_next   = int'(body.succ_next);
+        mreg[index].succ_shared = body.succ_shared;
+        mreg[index].succ_link   = body.link_only;
         hit($sformatf("fwd_in_%s", mreg[index].st.name()));
+        if (mreg[index].shared && mreg[index].st == MHeld && reader_may_pass(index)) begin
+          reader_pass(index, 0);
+          hit("reader_pass_on_fwd_held");
+        end
       end
       MReleasing: begin
         expect_t item;
         if (mreg[index].passing) begin
           fail("test bug: FWD while the GRANT is owed");
         end
-        foreach (pool[i]) begin
-          if (pool[i].kind == XRel && pool[i].index == index) begin
-            pool[i].optional = 1;
+        mreg[index].succ_known  = 1;
+        mreg[index].succ_tile   = int'(body.succ_tile);
+        mreg[index].succ_next   = int'(body.succ_next);
+        mreg[index].succ_shared = body.succ_shared;
+        mreg[index].succ_link   = body.link_only;
+        if (mreg[index].shared) begin
+          // A REL still queued stays owed, and either value of has_succ is accepted for it,
+          // because the register may build it before or after taking the FWD.
+          foreach (pool[i]) begin
+            if (pool[i].kind == XRel && pool[i].index == index) begin
+              pool[i].succ_either = 1;
+              pool[i].index = -1;
+            end
+          end
+          hit_either(mreg[index].rel_seen, "reader_fwd_after_rel_sent",
+                     "reader_fwd_before_rel_sent");
+          mreg[index].rel_out = 0;
+          if (reader_may_pass(index)) begin
+            reader_pass(index, 1);
+            hit("reader_pass_on_fwd_releasing");
+          end else begin
+            mreg[index].st = MFree;
+            mreg[index].succ_known = 0;
+            hit("reader_freed_by_fwd");
+          end
+        end else begin
+          foreach (pool[i]) begin
+            if (pool[i].kind == XRel && pool[i].index == index) begin
+              pool[i].optional = 1;
+            end
+          end
+          hit_either(mreg[index].rel_seen, "fwd_after_rel_sent", "fwd_before_rel_sent");
+          item = new_expect(XGrant, index);
+          item.response = 1;
+          item.rsp = successor_grant(index, mreg[index].poison);
+          mreg[index].passing = 1;
+          expect_msg(item);
+          if (body.succ_shared) begin
+            expect_active(index, 0);
           end
         end
-        hit_either(mreg[index].rel_seen, "fwd_after_rel_sent", "fwd_before_rel_sent");
-        mreg[index].succ_known = 1;
-        mreg[index].succ_tile = int'(body.succ_tile);
-        mreg[index].succ_next = int'(body.succ_next);
-        item = new_expect(XGrant, index);
-        item.response = 1;
-        item.rsp = successor_grant(index, mreg[index].poison);
-        mreg[index].passing = 1;
-        expect_msg(item);
       end
       default: fail($sformatf("test bug: FWD to NEXT %0d in %s", index, mreg[index].st.name()));
     endcase
@@ -1390,7 +1761,7 @@ module tb_agent;
                flit.hdr.tag, flit.payload, `CORE.u_next.regs_q[flit.hdr.tag[NextW-1:0]].state);
     end
     body = cmg_rsp_t'(flit.payload);
-    if (flit.hdr.mtype inside {MsgGrant, MsgRelDone, MsgNack}) begin
+    if (flit.hdr.mtype inside {MsgGrant, MsgRelDone, MsgNack, MsgActiveAck}) begin
       int index;
       index = int'(flit.hdr.tag[NextW-1:0]);
       unique case (flit.hdr.mtype)
@@ -1410,7 +1781,15 @@ module tb_agent;
             mwin[w].st = WHoldLock;
             mwin[w].code = StOk;
             mwin[w].poison = body.poison;
+            mwin[w].shared = mreg[index].shared;
             hit("next_waiting_to_held");
+            if (mreg[index].shared) begin
+              hit("reader_granted");
+              if (reader_may_pass(index)) begin
+                reader_pass(index, 0);
+                hit("reader_pass_on_grant");
+              end
+            end
             hit_either(mreg[index].succ_known, "grant_after_fwd", "grant_before_fwd");
             if (body.poison) begin
               hit("grant_poisoned");
@@ -1418,6 +1797,14 @@ module tb_agent;
             if (mread.valid && mread.held && mread.window == w) begin
               held_complete_at = cyc;
             end
+          end else if (mreg[index].st == MAbandoned && mreg[index].shared) begin
+            mreg[index].poison = body.poison;
+            if (reader_may_pass(index)) begin
+              reader_pass(index, 0);
+              hit("reader_pass_on_abandoned_grant");
+            end
+            release_reg(index, body.poison, 0, 0, -1);
+            hit("reader_abandoned_released");
           end else if (mreg[index].st == MAbandoned) begin
             release_reg(index, body.poison || csr.poison_policy, 0, 0, -1);
             hit("next_abandoned_to_releasing");
@@ -1433,12 +1820,24 @@ module tb_agent;
           mreg[index].succ_known = 0;
           hit("next_releasing_to_free_by_rel_done");
         end
+        MsgActiveAck: begin
+          if (mreg[index].st != MActivating || mreg[index].active_owed) begin
+            fail("test bug: ACTIVE_ACK out of place");
+          end
+          if (mreg[index].passing) begin
+            mreg[index].st = MReleasing;
+          end else begin
+            mreg[index].st = MFree;
+            mreg[index].succ_known = 0;
+          end
+          hit("activating_to_free_by_ack");
+        end
         default: begin
           if (mreg[index].st == MWaiting) begin
             expect_t item;
             mreg[index].st = MBackoff;
             item = new_expect(XResend, index);
-            item.req = lock_msg(MsgAcq, mreg[index].addr, index, 1'b0, '0);
+            item.req = lock_msg(MsgAcq, mreg[index].addr, index, 1'b0, '0, mreg[index].shared);
             item.earliest = cyc + longint'(csr.nack_backoff);
             if (budget_checks && req_stall_percent == 0 && !req_block) begin
               item.deadline = cyc + longint'(csr.nack_backoff) + 4;
@@ -1529,15 +1928,31 @@ module tb_agent;
     mirq_status = '0;
     mirq_enable = '0;
     mread = '{default: 0};
+
+    // requests queued before the reset leave ahead of the PURGE
+    foreach (pool[i]) begin
+      if (pool[i].kind == XActive && !pool[i].optional) begin
+        pool[i].recovery = 1;
+        hit("reset_with_active_owed");
+      end
+    end
+
     foreach (mreg[i]) begin
       hit($sformatf("reset_in_%s", mreg[i].st.name()));
+      if (mreg[i].st != MFree) begin
+        hit($sformatf("reset_in_%s_%s", mreg[i].st.name(), mreg[i].shared ? "reader" : "writer"));
+      end
       if (mreg[i].passing) begin
         hit("reset_while_passing");
       end
       unique case (mreg[i].st)
         MHeld: begin
           hit_either(csr.poison_policy, "reset_held_poison_policy", "reset_held_release_policy");
-          release_reg(i, mreg[i].poison || csr.poison_policy, 0, 1, -1);
+          if (mreg[i].shared) begin
+            release_reg(i, mreg[i].poison, 0, 1, -1);
+          end else begin
+            release_reg(i, mreg[i].poison || csr.poison_policy, 0, 1, -1);
+          end
           hit("next_held_to_releasing_by_reset");
         end
         MWaiting: begin

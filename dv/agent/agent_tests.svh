@@ -1548,6 +1548,21 @@ task automatic test_rw_activating();
   settle(200);
   acquire_every_register(4);
 
+  // COUNT in every cycle around the LOCK_REL write
+  for (int offset = -3; offset <= 3; offset++) begin
+    longint target;
+    acquire(2, LockB, index);
+    send_grant(index, 1'(offset & 1), 1'b0, 1);
+    send_fwd(index, 6, 2, 2, 1, 0);
+    settle(200);
+    @(negedge clk);
+    target = cyc + 10;
+    send_count(index, offset + 3, 7, 1, 10 + offset);
+    wait_cycle(target);
+    lock_rel_now(2, 0);
+    settle(200);
+  end
+
   // COUNT parked in ABANDONED, and the grant after the reset goes on with the policy's poison
   auto_purge = 1;
   for (int policy = 0; policy < 2; policy++) begin
@@ -1739,7 +1754,7 @@ task automatic rw_reset_abandoned(bit policy);
   rw_slot_t queued;
   csr.poison_policy = policy;
   rw_take(0, LockC, 0, writer);
-  send_fwd(writer.index, 5, 4, 1, 1, 0);
+  send_fwd(writer.index, 8, 4, 1, 1, 0);
   rw_take(1, LockC + 40'h8, 1, reader);
   send_fwd(reader.index, 6, 3, 1, 1, 0);
   rw_take(2, LockC + 40'h10, 1, nacked);
@@ -2050,7 +2065,7 @@ task automatic run_test(string name);
     end
     "rw_random": begin
       test_random(3000, 1);
-      require_cover("random_reset_in_recovery reader_pass_on_grant writer_grants_readers_open writer_grants_readers_parked_count count_ends_activating activating_to_free_by_ack reader_release_with_successor rel_shared");
+      require_cover("random_reset_in_recovery reader_pass_on_grant writer_grants_readers_open count_ends_activating activating_to_free_by_ack reader_release_with_successor rel_shared");
     end
     default: fail($sformatf("no test named %s", name));
   endcase

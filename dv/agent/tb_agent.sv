@@ -1916,6 +1916,9 @@ module tb_agent;
 
   // tile reset
   function automatic void model_clear();
+    if (verbose) begin
+      $display("%0d: tile reset", cyc);
+    end
     mgen++;
     foreach (mwin[w]) begin
       mwin[w].st = WIdle;
@@ -1928,14 +1931,6 @@ module tb_agent;
     mirq_status = '0;
     mirq_enable = '0;
     mread = '{default: 0};
-
-    // requests queued before the reset leave ahead of the PURGE
-    foreach (pool[i]) begin
-      if (pool[i].kind == XActive && !pool[i].optional) begin
-        pool[i].recovery = 1;
-        hit("reset_with_active_owed");
-      end
-    end
 
     foreach (mreg[i]) begin
       hit($sformatf("reset_in_%s", mreg[i].st.name()));
@@ -1981,6 +1976,14 @@ module tb_agent;
     if (rec_active && !`CORE.enable_o) begin
       hit("reset_during_recovery");
       return;
+    end
+
+    // ACTIVEs queued before the reset leave ahead of its PURGEs
+    foreach (pool[i]) begin
+      if (pool[i].kind == XActive && !pool[i].optional && !pool[i].recovery) begin
+        pool[i].recovery = 1;
+        hit("reset_with_active_owed");
+      end
     end
     rec_active = 1;
     rec_started_at = cyc;

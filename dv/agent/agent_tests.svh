@@ -1475,6 +1475,8 @@ task automatic test_rw_activating();
   send_grant(index, 1'b1, 1'b0, 3);
   settle(200);
   check_status(0, StOk, 1, 1);
+  wr_expect(1, WinLockAcq, DataW'(LockA) | AcqShared, 0);
+  check_status(1, StDupLock);
   wr(0, WinLockRel, 0);
 
   // ACTIVATING does not count for DUP_LOCK, and the new ACQ follows the ACTIVE
@@ -2053,11 +2055,14 @@ task automatic run_test(string name);
     "random_long": test_random(12000);
     "rw_reader": begin
       test_rw_reader();
+`ifdef AGENT_TILE
+      require_cover("held_read_budget_checked");
+`endif
       require_cover("reader_pass_on_grant reader_pass_on_fwd_held reader_pass_on_fwd_releasing reader_freed_by_fwd reader_fwd_link_only reader_fwd_writer reader_release_with_successor reader_release_by_rel reader_clear_ignored reader_pass_sent self_handoff stat every_register_acquired");
     end
     "rw_activating": begin
       test_rw_activating();
-      require_cover("writer_grants_readers_open writer_grants_readers_parked_count count_parked_in_MWaiting count_parked_in_MHeld count_parked_in_MAbandoned count_ends_activating count_while_active_open_owed activating_to_free_by_ack active_open active_count status_StNoNext every_register_acquired");
+      require_cover("active_next_cycle_checked writer_grants_readers_open writer_grants_readers_parked_count count_parked_in_MWaiting count_parked_in_MHeld count_parked_in_MAbandoned count_ends_activating count_while_active_open_owed activating_to_free_by_ack active_open active_count status_StNoNext every_register_acquired");
     end
     "rw_reset": begin
       test_rw_reset();

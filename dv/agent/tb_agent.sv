@@ -1513,6 +1513,9 @@ module tb_agent;
             end
           end
           mreg[index].active_owed = 0;
+          if (item.strict && item.deadline >= 0) begin
+            hit("active_next_cycle_checked");
+          end
           if (body.open) begin
             hit("active_open");
             plan_activating(index);

@@ -50,6 +50,9 @@
             read_status(t, other, status);
           end
           wait_cycles($urandom_range(40, 0));
+
+          // after a subsystem reset the window is IDLE, so the expected SLVERR no longer holds
+          if (stop_traffic) return;
           if ($urandom_range(5, 0) == 0) launch(t, w, WinAmo, '0, AxiRespSlvErr);
           lock_release(t, w, $urandom_range(1, 0));
         end

@@ -361,7 +361,8 @@ module cmg_qlock_decide #(
   assign count_drain_o = count_drain;
   assign count_wait_o = count_wait;
 
-  // answers: lane 0 of each queue goes ahead of lane 1
+  // Answers in lane 0 of a queue go ahead of lane 1. The COUNT goes ahead of the FWD to a TAIL
+  // reader, because the drain writer's wake waits on the COUNT and nothing waits on that FWD.
   cmg_fwd_t fwd_payload;
   cmg_fwd_t count_payload;
   cmg_rsp_t rsp_payload;
@@ -373,23 +374,23 @@ module cmg_qlock_decide #(
     fwd_payload.succ_next = op_i.tag[NextW-1:0];
     fwd_payload.succ_shared = op_i.shared;
     fwd_payload.link_only = link_only;
-    fwd_o[0] = '0;
-    fwd_o[0].hdr.mtype = MsgFwd;
-    fwd_o[0].hdr.dst = cmg_tile_node(Cfg, entry.tail_tile);
-    fwd_o[0].hdr.src = home_tile_i;
-    fwd_o[0].hdr.tag = TagW'(entry.tail_next);
-    fwd_o[0].payload = fwd_payload;
+    fwd_o[1] = '0;
+    fwd_o[1].hdr.mtype = MsgFwd;
+    fwd_o[1].hdr.dst = cmg_tile_node(Cfg, entry.tail_tile);
+    fwd_o[1].hdr.src = home_tile_i;
+    fwd_o[1].hdr.tag = TagW'(entry.tail_next);
+    fwd_o[1].payload = fwd_payload;
 
     count_payload = '0;
     count_payload.succ_tile = op_i.src;
     count_payload.succ_next = op_i.tag[NextW-1:0];
     count_payload.group_size = GroupSizeW'(entry.group_size);
-    fwd_o[1] = '0;
-    fwd_o[1].hdr.mtype = MsgCount;
-    fwd_o[1].hdr.dst = cmg_tile_node(Cfg, entry.leader_tile);
-    fwd_o[1].hdr.src = home_tile_i;
-    fwd_o[1].hdr.tag = TagW'(entry.leader_next);
-    fwd_o[1].payload = count_payload;
+    fwd_o[0] = '0;
+    fwd_o[0].hdr.mtype = MsgCount;
+    fwd_o[0].hdr.dst = cmg_tile_node(Cfg, entry.leader_tile);
+    fwd_o[0].hdr.src = home_tile_i;
+    fwd_o[0].hdr.tag = TagW'(entry.leader_next);
+    fwd_o[0].payload = count_payload;
 
     rsp_payload = '0;
     rsp_payload.status = StOk;
@@ -413,7 +414,7 @@ module cmg_qlock_decide #(
     rsp_o[1].payload = drain_payload;
   end
 
-  assign fwd_push_o = {count_push, fwd_tail};
+  assign fwd_push_o = {fwd_tail, count_push};
   assign rsp_push_o = {drain_push, rsp_own};
 
   // assertions

@@ -179,7 +179,7 @@ module cmg_cover_qlock_home
   // two messages from one request
   cov_home_rw_grant_and_link :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-                  decide && rule == RuleReaderActive && rsp_push[0] && fwd_push[0] && link_only);
+                  decide && rule == RuleReaderActive && rsp_push[0] && fwd_push[1] && link_only);
   cov_home_rw_fwd_and_count :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   decide && rule == RuleWriterClose && fwd_push == 2'b11);

@@ -267,13 +267,13 @@ module cmg_qlock_home_props
       (!rsp_push[1] || (entry_before.drain_valid || s2_op.op == OpActive)))
   else $error("a reader's REL or an ACTIVE produced more than the drain grant");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) decide_acq && fwd_push[0] |-> expect_known)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) decide_acq && fwd_push[1] |-> expect_known)
   else $error("FWD for a lock with no ACQ taken before it");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      decide_acq && fwd_push[0] && expect_known |-> fwd_flit[0].hdr.dst == cmg_tile_node(
+      decide_acq && fwd_push[1] && expect_known |-> fwd_flit[1].hdr.dst == cmg_tile_node(
       Cfg, expect_taker.tile
-  ) && fwd_flit[0].hdr.tag == TagW'(expect_taker.next))
+  ) && fwd_flit[1].hdr.tag == TagW'(expect_taker.next))
   else $error("FWD does not name the ACQ taken before it");
 
   // a writer alone, and readers of one group only

@@ -822,10 +822,10 @@ module qlock_formal
                  (u_home.rsp_push[0] && u_home.rsp_flit[0].hdr.mtype == MsgGrant))));
 
       // a FWD names the ACQ taken before it for that lock
-      if (decide_acq && u_home.fwd_push[0]) begin
+      if (decide_acq && u_home.fwd_push[1]) begin
         assert (expect_valid);
-        assert (u_home.fwd_flit[0].hdr.dst == cmg_tile_node(Cfg, expect_tile));
-        assert (u_home.fwd_flit[0].hdr.tag == TagW'(expect_next));
+        assert (u_home.fwd_flit[1].hdr.dst == cmg_tile_node(Cfg, expect_tile));
+        assert (u_home.fwd_flit[1].hdr.tag == TagW'(expect_next));
       end
 
       // a writer alone
@@ -882,7 +882,7 @@ module qlock_formal
   // reader-writer cases for the cover run
   always_comb begin
     if (!first_q && decide_lock) begin
-      cover (u_home.rsp_push[0] && u_home.fwd_push[0] && u_home.u_decide.link_only &&
+      cover (u_home.rsp_push[0] && u_home.fwd_push[1] && u_home.u_decide.link_only &&
              op.op == OpAcq && op.shared);
       cover (u_home.fwd_push == 2'b11);
       cover (u_home.rsp_push[1]);

@@ -82,7 +82,9 @@
     logic [AxiDataW-1:0] data;
     logic [1:0] resp;
     axi_read(t, reg_addr(w, WinStatus), data, resp);
-    if (resp != AxiRespOkay) error($sformatf("tile %0d window %0d STATUS read answered %0d", t, w, resp));
+    if (resp != AxiRespOkay) begin
+      error($sformatf("tile %0d window %0d STATUS read answered %0d", t, w, resp));
+    end
     status = data[6:0];
   endtask
 
@@ -95,7 +97,8 @@
     end while (status[3:0] == StPending);
   endtask
 
-  task automatic rw_expect_grant(int unsigned t, int unsigned w, bit shared, bit poison, string what);
+  task automatic rw_expect_grant(int unsigned t, int unsigned w, bit shared, bit poison,
+                                 string what);
     logic [6:0] status;
     rw_wait_grant(t, w, status);
     if (status !== rw_holding(shared, poison)) begin
@@ -110,7 +113,8 @@
     rw_expect_grant(t, w, shared, poison, what);
   endtask
 
-  task automatic rw_expect_status(int unsigned t, int unsigned w, logic [6:0] expected, string what);
+  task automatic rw_expect_status(int unsigned t, int unsigned w, logic [6:0] expected,
+                                  string what);
     logic [6:0] status;
     rw_status(t, w, status);
     if (status !== expected) begin
@@ -195,7 +199,8 @@
       rw_launch(t, 8 + k, locks[k], shared);
     end
     for (int unsigned k = 0; k < 8; k++) begin
-      rw_expect_grant(t, 8 + k, shared, 1'b0, $sformatf("%s: acquire %0d after the reset", what, k));
+      rw_expect_grant(t, 8 + k, shared, 1'b0,
+                      $sformatf("%s: acquire %0d after the reset", what, k));
     end
     for (int unsigned k = 0; k < 8; k++) lock_release(t, 8 + k);
   endtask
@@ -211,6 +216,7 @@
     axi_result_t woken;
     int unsigned wait_number;
     wait_init();
+    u_model.set_lock_certain(lock);
     rw_read_counts(0, start);
 
     // writer to writer
@@ -278,6 +284,7 @@
     axi_result_t launched[7];
     rw_counts_t start;
     wait_init();
+    u_model.set_lock_certain(lock);
     rw_read_counts(0, start);
     rw_acquire(5, 0, lock, 1'b0, 1'b0, "holder");
 
@@ -288,11 +295,13 @@
     end
     for (int i = 0; i < 7; i++) begin
       wait_result(numbers[i], launched[i]);
-      if (launched[i].resp != AxiRespOkay) error($sformatf("launch %0d answered %0d", i, launched[i].resp));
+      if (launched[i].resp != AxiRespOkay) begin
+        error($sformatf("launch %0d answered %0d", i, launched[i].resp));
+      end
       if (i > 0 && (launched[i].w_last_cycle <= launched[i-1].w_last_cycle ||
                     hops(tiles[i], 0) < hops(tiles[i-1], 0))) begin
-        error($sformatf("launch %0d (tile %0d, %0d hops) W beat at %0d, after %0d: order not certain",
-                        i, tiles[i], hops(tiles[i], 0), launched[i].w_last_cycle,
+        error($sformatf("launch %0d (tile %0d, %0d hops) at %0d after %0d, order not certain", i,
+                        tiles[i], hops(tiles[i], 0), launched[i].w_last_cycle,
                         launched[i-1].w_last_cycle));
       end
     end
@@ -385,7 +394,9 @@
     wait_cycles(RwSettle);
 
     // the rest of the set, a fifth lock and a writer of L
-    for (int unsigned i = 1; i < 4; i++) rw_acquire(7 + i, 0, locks[i], 1'b0, 1'b0, "filling the set");
+    for (int unsigned i = 1; i < 4; i++) begin
+      rw_acquire(7 + i, 0, locks[i], 1'b0, 1'b0, "filling the set");
+    end
     nacks = rw_nacks[3];
     rw_launch(3, 0, locks[4], 1'b0);
     rw_launch(4, 0, lock, 1'b0);
@@ -394,7 +405,9 @@
       rw_expect_pending(3, 0, "fifth lock while a reader holds");
       rw_expect_pending(4, 0, "writer while a reader holds");
     end
-    if (rw_nacks[3] - nacks < 2) error($sformatf("fifth lock NACKed %0d times", rw_nacks[3] - nacks));
+    if (rw_nacks[3] - nacks < 2) begin
+      error($sformatf("fifth lock NACKed %0d times", rw_nacks[3] - nacks));
+    end
     if (rw_nacks[4] != 0) error("writer of a lock with an entry NACKed");
     rw_expect_log_empty("while a reader holds");
 
@@ -413,12 +426,13 @@
     wait_cycles(20);
     rw_read_log(records, dropped);
     if (records.size() != 1 || dropped != 0) begin
-      error($sformatf("%0d records and %0d dropped after the eviction, expected one", records.size(),
-                      dropped));
+      error($sformatf("%0d records and %0d dropped after the eviction, expected one",
+                      records.size(), dropped));
     end
     foreach (records[i]) begin
-      if (records[i].code != ErrPoisonEvicted || records[i].addr != lock || records[i].slice != 0) begin
-        error($sformatf("record code %0d addr %0h slice %0d, expected PoisonEvicted of %0h on slice 0",
+      if (records[i].code != ErrPoisonEvicted || records[i].addr != lock ||
+          records[i].slice != 0) begin
+        error($sformatf("record code %0d addr %0h slice %0d, expected PoisonEvicted of %0h",
                         records[i].code, records[i].addr, records[i].slice, lock));
       end
     end
@@ -461,7 +475,9 @@
     while (rw_flood_on) begin
       launch(t, w, WinAmo, data);
       rw_wait_grant(t, w, status);
-      if (status !== 7'(StOk)) error($sformatf("flood AMO of tile %0d window %0d ended %0h", t, w, status));
+      if (status !== 7'(StOk)) begin
+        error($sformatf("flood AMO of tile %0d window %0d ended %0h", t, w, status));
+      end
     end
   endtask
 
@@ -568,7 +584,8 @@
     rw_acquire(2, 0, exclusive_lock, 1'b0, 1'b0, "exclusive holder");
     for (int unsigned mode = 0; mode < 2; mode++) begin
       rw_launch(1, 1 + mode, shared_lock, mode[0]);
-      rw_expect_status(1, 1 + mode, dup, $sformatf("%s acquire while holding shared", rw_mode(mode[0])));
+      rw_expect_status(1, 1 + mode, dup, $sformatf("%s acquire while holding shared",
+                                                   rw_mode(mode[0])));
       rw_launch(2, 1 + mode, exclusive_lock, mode[0]);
       rw_expect_status(2, 1 + mode, dup, $sformatf("%s acquire while holding exclusive",
                                                    rw_mode(mode[0])));
@@ -623,7 +640,8 @@
         error($sformatf("acquire %0d cycles after the release, not while RELEASING",
                         acquired.w_last_cycle - released.w_last_cycle));
       end
-      rw_expect_grant(15, 1, mode[0], 1'b0, $sformatf("%s acquire while RELEASING", rw_mode(mode[0])));
+      rw_expect_grant(15, 1, mode[0], 1'b0,
+                      $sformatf("%s acquire while RELEASING", rw_mode(mode[0])));
       lock_release(15, 1);
       wait_cycles(50);
     end
@@ -739,7 +757,9 @@
     rw_wait_grant(t, 0, status);
     latency = cycle - launched.w_last_cycle;
     $display("%s: tile %0d granted %0d cycles after its W beat", what, t, latency);
-    if (status !== rw_holding(1'b1, 1'b0)) error($sformatf("%s: tile %0d reads %0h", what, t, status));
+    if (status !== rw_holding(1'b1, 1'b0)) begin
+      error($sformatf("%s: tile %0d reads %0h", what, t, status));
+    end
     if (latency >= backoff) error($sformatf("%s: %0d cycles, as if NACKed", what, latency));
   endtask
 
@@ -854,7 +874,8 @@
     foreach (readers[i]) begin
       axi_result_t launched;
       axi_result_t polled;
-      wait_result(post_write(readers[i], reg_addr(0, WinLockAcq), rw_acq_data(lock, 1'b1)), launched);
+      wait_result(post_write(readers[i], reg_addr(0, WinLockAcq), rw_acq_data(lock, 1'b1)),
+                  launched);
       do begin
         wait_result(post_read(readers[i], reg_addr(0, WinWait)), polled);
       end while (polled.data[0][3:0] == StPending);
@@ -884,7 +905,8 @@
                rw_irq_rise[t] - start_high[i], start_low[i] + limit, start_high[i] + late);
       if (rw_irq_rise[t] == 0) begin
         error($sformatf("reader %0d lease never expired", t));
-      end else if (rw_irq_rise[t] < start_low[i] + limit || rw_irq_rise[t] > start_high[i] + late) begin
+      end else if (rw_irq_rise[t] < start_low[i] + limit ||
+                   rw_irq_rise[t] > start_high[i] + late) begin
         error($sformatf("reader %0d lease expired at %0d, outside %0d to %0d", t, rw_irq_rise[t],
                         start_low[i] + limit, start_high[i] + late));
       end
@@ -908,7 +930,9 @@
           found++;
         end
       end
-      if (found != 1) error($sformatf("%0d LeaseExpired records for reader %0d", found, readers[i]));
+      if (found != 1) begin
+        error($sformatf("%0d LeaseExpired records for reader %0d", found, readers[i]));
+      end
     end
 
     // the writer waits until the readers release
@@ -944,7 +968,9 @@
     foreach (tiles[i]) begin
       logic [6:0] status;
       wait_result(numbers[i], result);
-      if (result.resp != AxiRespOkay) error($sformatf("first-cycle launch answered %0d", result.resp));
+      if (result.resp != AxiRespOkay) begin
+        error($sformatf("first-cycle launch answered %0d", result.resp));
+      end
       rw_wait_grant(tiles[i], 0, status);
       $display("%s acquire from the first cycle granted %0d cycles after rst_ni", rw_mode(modes[i]),
                cycle - reset_end);
@@ -970,7 +996,9 @@
     tile_rst_n[3] = 1'b1;
     @(posedge clk);
     @(negedge clk);
-    if (!axi_req[3].aw_valid) error("LOCK_ACQ not presented at the first edge after the tile reset");
+    if (!axi_req[3].aw_valid) begin
+      error("LOCK_ACQ not presented at the first edge after the tile reset");
+    end
     wait_result(number, result);
     if (result.aborted || result.resp != AxiRespOkay) begin
       error($sformatf("LOCK_ACQ after the tile reset answered %0d, aborted %0d", result.resp,
@@ -1029,7 +1057,9 @@
     int unsigned nacks;
     for (int unsigned i = 0; i < 5; i++) locks[i] = find_lock(0, set, i, 40'h5B_0000);
     csr_write(CsrNackBackoff, 2000);
-    foreach (holders[i]) rw_acquire(holders[i], 0, locks[i], 1'b0, 1'b0, $sformatf("%s: way", what));
+    foreach (holders[i]) begin
+      rw_acquire(holders[i], 0, locks[i], 1'b0, 1'b0, $sformatf("%s: way", what));
+    end
     nacks = rw_nacks[2];
     rw_launch(2, 0, locks[4], reader);
     wait_cycles(RwSettle);
@@ -1037,7 +1067,8 @@
     rw_tile_reset(2);
     foreach (holders[i]) lock_release(holders[i], 0);
     wait_cycles(RwSettle);
-    rw_acquire(7, 0, locks[4], 1'b0, 1'b0, $sformatf("%s: lock the reset tile had waited for", what));
+    rw_acquire(7, 0, locks[4], 1'b0, 1'b0,
+               $sformatf("%s: lock the reset tile had waited for", what));
     lock_release(7, 0);
     csr_write(CsrNackBackoff, 16);
     wait_cycles(RwSettle);
@@ -1120,8 +1151,8 @@
     rw_eight_acquires(2, reader, what);
   endtask
 
-  // a writer that has granted a reader is reset before the ACTIVE_ACK; with a writer behind
-  // whose ACQ reaches the home ahead of the ACTIVE, the size comes back by COUNT
+  // a writer that has granted a reader is reset before the ACTIVE_ACK, and when a writer
+  // behind reaches the home ahead of the ACTIVE, the group's size comes back by COUNT
   task automatic rw_reset_activating(bit policy, logic [LockAddrW-1:0] lock, int unsigned offset,
                                      bit count);
     string what = $sformatf("exclusive ACTIVATING, policy %0d, offset %0d%s", policy, offset,

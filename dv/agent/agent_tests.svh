@@ -1625,71 +1625,60 @@ task automatic test_rw_activating();
   acquire_every_register(0);
 endtask
 
-// the registers of one round of test_rw_reset, by the state each must be in at the reset
-typedef struct {
-  int index;
-  logic [LockAddrW-1:0] addr;
-} rw_slot_t;
-
-task automatic rw_take(int window, logic [LockAddrW-1:0] addr, bit shared, output rw_slot_t slot);
-  acquire(window, addr, slot.index, shared);
-  slot.addr = addr;
-endtask
-
 // tile reset with writer registers in every state
 task automatic rw_reset_writers(bit policy);
-  rw_slot_t held;
-  rw_slot_t held_reader;
-  rw_slot_t held_count;
-  rw_slot_t held_writer;
-  rw_slot_t waiting;
-  rw_slot_t backoff;
-  rw_slot_t activating;
-  rw_slot_t releasing;
+  int held;
+  int held_reader;
+  int held_count;
+  int held_writer;
+  int waiting;
+  int backoff;
+  int activating;
+  int releasing;
   csr.poison_policy = policy;
   csr.nack_backoff = 16'd300;
 
-  rw_take(0, LockA, 0, held);
-  send_grant(held.index, 1'b0, 1'b0, 1);
-  rw_take(1, LockA + 40'h8, 0, held_reader);
-  send_grant(held_reader.index, 1'b1, 1'b0, 1);
-  send_fwd(held_reader.index, 12, 5, 2, 1, 0);
-  rw_take(2, LockA + 40'h10, 0, held_count);
-  send_grant(held_count.index, 1'b0, 1'b0, 1);
-  send_fwd(held_count.index, 7, 1, 2, 1, 0);
-  send_count(held_count.index, 4, 8, 3, 3);
-  rw_take(3, LockA + 40'h18, 0, held_writer);
-  send_grant(held_writer.index, 1'b1, 1'b0, 1);
-  send_fwd(held_writer.index, 2, 2, 2, 0, 0);
-  rw_take(4, LockA + 40'h20, 0, waiting);
-  send_fwd(waiting.index, 11, 6, 2, 1, 0);
-  rw_take(5, LockA + 40'h28, 0, backoff);
-  rw_take(6, LockA + 40'h30, 0, activating);
-  send_grant(activating.index, 1'b1, 1'b0, 1);
-  send_fwd(activating.index, 3, 0, 2, 1, 0);
-  rw_take(7, LockA + 40'h38, 0, releasing);
-  send_grant(releasing.index, 1'b1, 1'b0, 1);
+  acquire(0, LockA, held, 0);
+  send_grant(held, 1'b0, 1'b0, 1);
+  acquire(1, LockA + 40'h8, held_reader, 0);
+  send_grant(held_reader, 1'b1, 1'b0, 1);
+  send_fwd(held_reader, 12, 5, 2, 1, 0);
+  acquire(2, LockA + 40'h10, held_count, 0);
+  send_grant(held_count, 1'b0, 1'b0, 1);
+  send_fwd(held_count, 7, 1, 2, 1, 0);
+  send_count(held_count, 4, 8, 3, 3);
+  acquire(3, LockA + 40'h18, held_writer, 0);
+  send_grant(held_writer, 1'b1, 1'b0, 1);
+  send_fwd(held_writer, 2, 2, 2, 0, 0);
+  acquire(4, LockA + 40'h20, waiting, 0);
+  send_fwd(waiting, 11, 6, 2, 1, 0);
+  acquire(5, LockA + 40'h28, backoff, 0);
+  acquire(6, LockA + 40'h30, activating, 0);
+  send_grant(activating, 1'b1, 1'b0, 1);
+  send_fwd(activating, 3, 0, 2, 1, 0);
+  acquire(7, LockA + 40'h38, releasing, 0);
+  send_grant(releasing, 1'b1, 1'b0, 1);
   settle(300);
   wr(6, WinLockRel, 0);
   wr(7, WinLockRel, 1);
   settle(300);
-  send_lock_rsp(MsgNack, backoff.index, 1);
+  send_lock_rsp(MsgNack, backoff, 1);
   step(5);
 
   tile_reset(2);
   wait_purges_sent();
 
   // answers to the registers left running
-  send_count(waiting.index, 6, 10, 4, 1);
-  send_grant(waiting.index, 1'b0, 1'b0, 4);
-  send_lock_rsp(MsgActiveAck, held_reader.index, 2);
-  send_count(activating.index, 7, 13, 5, 2);
-  send_lock_rsp(MsgRelDone, held.index, 3);
-  send_fwd(releasing.index, 9, 7, 3, 1, 0);
+  send_count(waiting, 6, 10, 4, 1);
+  send_grant(waiting, 1'b0, 1'b0, 4);
+  send_lock_rsp(MsgActiveAck, held_reader, 2);
+  send_count(activating, 7, 13, 5, 2);
+  send_lock_rsp(MsgRelDone, held, 3);
+  send_fwd(releasing, 9, 7, 3, 1, 0);
   step(20);
   send_purge_dones();
   settle(400);
-  send_lock_rsp(MsgActiveAck, releasing.index, 1);
+  send_lock_rsp(MsgActiveAck, releasing, 1);
   settle(400);
   csr.nack_backoff = NackBackoffReset;
   acquire_every_register(8);
@@ -1697,52 +1686,52 @@ endtask
 
 // tile reset with reader registers in every state but ACTIVATING
 task automatic rw_reset_readers(bit policy);
-  rw_slot_t held;
-  rw_slot_t held_reader;
-  rw_slot_t held_link;
-  rw_slot_t waiting_reader;
-  rw_slot_t waiting;
-  rw_slot_t backoff;
-  rw_slot_t releasing;
-  rw_slot_t waiting_writer;
+  int held;
+  int held_reader;
+  int held_link;
+  int waiting_reader;
+  int waiting;
+  int backoff;
+  int releasing;
+  int waiting_writer;
   csr.poison_policy = policy;
   csr.nack_backoff = 16'd300;
 
-  rw_take(0, LockB, 1, held);
-  send_grant(held.index, 1'b1, 1'b0, 1);
-  rw_take(1, LockB + 40'h8, 1, held_reader);
-  send_grant(held_reader.index, 1'b0, 1'b0, 1);
-  send_fwd(held_reader.index, 12, 5, 2, 1, 0);
-  rw_take(2, LockB + 40'h10, 1, held_link);
-  send_grant(held_link.index, 1'b1, 1'b0, 1);
-  send_fwd(held_link.index, 7, 1, 2, 1, 1);
-  rw_take(3, LockB + 40'h18, 1, waiting_reader);
-  send_fwd(waiting_reader.index, 2, 2, 2, 1, 0);
-  rw_take(4, LockB + 40'h20, 1, waiting);
-  rw_take(5, LockB + 40'h28, 1, backoff);
-  rw_take(6, LockB + 40'h30, 1, releasing);
-  send_grant(releasing.index, 1'b1, 1'b0, 1);
-  rw_take(7, LockB + 40'h38, 1, waiting_writer);
-  send_fwd(waiting_writer.index, 4, 3, 2, 0, 0);
+  acquire(0, LockB, held, 1);
+  send_grant(held, 1'b1, 1'b0, 1);
+  acquire(1, LockB + 40'h8, held_reader, 1);
+  send_grant(held_reader, 1'b0, 1'b0, 1);
+  send_fwd(held_reader, 12, 5, 2, 1, 0);
+  acquire(2, LockB + 40'h10, held_link, 1);
+  send_grant(held_link, 1'b1, 1'b0, 1);
+  send_fwd(held_link, 7, 1, 2, 1, 1);
+  acquire(3, LockB + 40'h18, waiting_reader, 1);
+  send_fwd(waiting_reader, 2, 2, 2, 1, 0);
+  acquire(4, LockB + 40'h20, waiting, 1);
+  acquire(5, LockB + 40'h28, backoff, 1);
+  acquire(6, LockB + 40'h30, releasing, 1);
+  send_grant(releasing, 1'b1, 1'b0, 1);
+  acquire(7, LockB + 40'h38, waiting_writer, 1);
+  send_fwd(waiting_writer, 4, 3, 2, 0, 0);
   settle(300);
   wr(6, WinLockRel, 0);
   settle(300);
-  send_lock_rsp(MsgNack, backoff.index, 1);
+  send_lock_rsp(MsgNack, backoff, 1);
   step(5);
 
   tile_reset(3);
   wait_purges_sent();
 
   // abandoned readers pass and release with the poison of their grants only
-  send_grant(waiting_reader.index, 1'b1, 1'b0, 1);
-  send_grant(waiting.index, 1'b0, 1'b1, 2);
-  send_grant(waiting_writer.index, 1'b1, 1'b0, 3);
-  send_fwd(releasing.index, 8, 6, 2, 1, 1);
-  send_lock_rsp(MsgRelDone, held.index, 4);
+  send_grant(waiting_reader, 1'b1, 1'b0, 1);
+  send_grant(waiting, 1'b0, 1'b1, 2);
+  send_grant(waiting_writer, 1'b1, 1'b0, 3);
+  send_fwd(releasing, 8, 6, 2, 1, 1);
+  send_lock_rsp(MsgRelDone, held, 4);
   step(20);
   send_purge_dones();
   settle(400);
-  send_fwd(waiting.index, 10, 0, 1, 1, 0);
+  send_fwd(waiting, 10, 0, 1, 1, 0);
   settle(400);
   csr.nack_backoff = NackBackoffReset;
   acquire_every_register(8);
@@ -1750,25 +1739,25 @@ endtask
 
 // a second reset finds abandoned registers of both modes, and a queued ACTIVE leads the PURGE
 task automatic rw_reset_abandoned(bit policy);
-  rw_slot_t writer;
-  rw_slot_t reader;
-  rw_slot_t nacked;
-  rw_slot_t queued;
+  int writer;
+  int reader;
+  int nacked;
+  int queued;
   csr.poison_policy = policy;
-  rw_take(0, LockC, 0, writer);
-  send_fwd(writer.index, 8, 4, 1, 1, 0);
-  rw_take(1, LockC + 40'h8, 1, reader);
-  send_fwd(reader.index, 6, 3, 1, 1, 0);
-  rw_take(2, LockC + 40'h10, 1, nacked);
+  acquire(0, LockC, writer, 0);
+  send_fwd(writer, 8, 4, 1, 1, 0);
+  acquire(1, LockC + 40'h8, reader, 1);
+  send_fwd(reader, 6, 3, 1, 1, 0);
+  acquire(2, LockC + 40'h10, nacked, 1);
   settle(300);
   tile_reset(2);
   wait_purges_sent();
   send_purge_dones();
   settle(400);
 
-  rw_take(3, LockA, 0, queued);
-  send_grant(queued.index, 1'b1, 1'b0, 1);
-  send_fwd(queued.index, 9, 2, 2, 1, 0);
+  acquire(3, LockA, queued, 0);
+  send_grant(queued, 1'b1, 1'b0, 1);
+  send_fwd(queued, 9, 2, 2, 1, 0);
   settle(300);
   req_block = 1;
   wr(3, WinLockRel, 1);
@@ -1777,16 +1766,36 @@ task automatic rw_reset_abandoned(bit policy);
   step(6);
   req_block = 0;
   wait_purges_sent();
-  send_count(writer.index, 1, 11, 6, 1);
-  send_grant(writer.index, 1'b0, 1'b1, 2);
-  send_grant(reader.index, 1'b0, 1'b0, 3);
-  send_lock_rsp(MsgNack, nacked.index, 1);
+  send_count(writer, 1, 11, 6, 1);
+  send_grant(writer, 1'b0, 1'b1, 2);
+  send_grant(reader, 1'b0, 1'b0, 3);
+  send_lock_rsp(MsgNack, nacked, 1);
   step(10);
   send_purge_dones();
   settle(400);
-  send_lock_rsp(MsgActiveAck, queued.index, 1);
+  send_lock_rsp(MsgActiveAck, queued, 1);
   settle(400);
   acquire_every_register(8);
+endtask
+
+// a COUNT in every cycle around the tile reset that releases a writer leading readers
+task automatic rw_reset_count_crossing();
+  auto_purge = 1;
+  for (int offset = -3; offset <= 3; offset++) begin
+    int index;
+    longint target;
+    acquire(0, LockB, index);
+    send_grant(index, 1'(offset & 1), 1'b0, 1);
+    send_fwd(index, 10, 6, 2, 1, 0);
+    settle(200);
+    @(negedge clk);
+    target = cyc + 10;
+    send_count(index, offset + 3, 11, 2, 10 + offset);
+    wait_cycle(target);
+    tile_reset(2);
+    settle(400);
+  end
+  auto_purge = 0;
 endtask
 
 task automatic test_rw_reset();
@@ -1796,6 +1805,7 @@ task automatic test_rw_reset();
     rw_reset_readers(policy[0]);
     rw_reset_abandoned(policy[0]);
   end
+  rw_reset_count_crossing();
   csr.poison_policy = 0;
 endtask
 

@@ -787,7 +787,7 @@ module tb_agent;
     end
   endfunction
 
-  // a reader hands its grant to a reader successor; leaving frees the register once it is sent
+  // a reader hands its grant to a reader successor, and a leaving register is free once it is sent
   function automatic void reader_pass(int index, bit leaving);
     expect_t item;
     item = new_expect(leaving ? XGrant : XPass, index);
@@ -1339,20 +1339,24 @@ module tb_agent;
   // outgoing messages against the expectations
 
   // An ACQ may take a register that passes its lock on, because the register turns FREE once
-  // its GRANT is queued and no port shows that. The GRANT stays owed without a register, and
-  // an optional REL of the register is dropped, since it would have left ahead of the ACQ.
+  // its GRANT is queued and no port shows that. The GRANT stays owed without a register.
   function automatic void detach_grant(int index);
     foreach (pool[i]) begin
       if (pool[i].kind inside {XGrant, XActive, XPass} && pool[i].index == index) begin
         pool[i].index = -1;
       end
     end
+    hit("next_reused_with_grant_owed");
+  endfunction
+
+  // an optional REL of the register's last holder would have left ahead of its new ACQ
+  function automatic void drop_optional_rel(int index);
     for (int i = pool.size() - 1; i >= 0; i--) begin
       if (pool[i].kind == XRel && pool[i].index == index && pool[i].optional) begin
         pool.delete(i);
+        hit("optional_rel_dropped");
       end
     end
-    hit("next_reused_with_grant_owed");
   endfunction
 
   function automatic bit req_matches(expect_t item, cmg_req_flit_t flit);
@@ -1408,8 +1412,13 @@ module tb_agent;
     end
     item = pool[found];
     if (item.ordered) begin
-      for (int i = 0; i < found; i++) begin
-        if (pool[i].ordered && !pool[i].response) begin
+      for (int i = found - 1; i >= 0; i--) begin
+        if (pool[i].ordered && !pool[i].response && pool[i].optional) begin
+          // an optional REL that a later launch passes was dropped, and can no longer come
+          pool.delete(i);
+          found--;
+          hit("optional_rel_passed");
+        end else if (pool[i].ordered && !pool[i].response) begin
           fail($sformatf(
                "request %s overtook an earlier launch (%s)",
                flit.hdr.mtype.name(),
@@ -1457,6 +1466,7 @@ module tb_agent;
           if (reg_leaving(index)) begin
             detach_grant(index);
           end
+          drop_optional_rel(index);
           mreg[index] = empty_reg();
           mreg[index].st = unresolved[u].abandoned ? MAbandoned : MWaiting;
           mreg[index].addr = unresolved[u].addr;
@@ -1611,14 +1621,14 @@ module tb_agent;
           pool[i].deadline = cyc + 1;
         end
       end
-      // a REL not yet sent may be dropped once the GRANT has gone
-      for (int i = pool.size() - 1; i >= 0; i--) begin
+      // A REL queued before the FWD arrived may still leave after the GRANT, because nothing
+      // takes it back, and the home drops a REL from a register that is no longer TAIL.
+      foreach (pool[i]) begin
         if (pool[i].kind == XRel && pool[i].index == item.index) begin
           if (!pool[i].optional) begin
             fail("GRANT to the successor sent ahead of a REL that was owed");
           end
-          pool.delete(i);
-          hit("optional_rel_dropped");
+          hit("optional_rel_owed_after_grant");
         end
       end
     end

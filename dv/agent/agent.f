@@ -1,5 +1,6 @@
 +incdir+dv/agent
 rtl/cmg_pkg.sv
+rtl/cmg_qlock_pkg.sv
 rtl/cmg_fifo.sv
 rtl/cmg_agent_next.sv
 rtl/cmg_agent_regs.sv

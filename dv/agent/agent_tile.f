@@ -1,6 +1,7 @@
 +incdir+dv/agent
 +define+AGENT_TILE
 rtl/cmg_pkg.sv
+rtl/cmg_qlock_pkg.sv
 rtl/cmg_fifo.sv
 rtl/cmg_axi_sub.sv
 rtl/cmg_gate_ctl.sv

@@ -1434,12 +1434,12 @@ task automatic test_rw_reader();
   check_status(1, StOk, 0, 1, 1);
   reader_release(1);
 
-  // a writer window after a reader one shows shared 0
-  acquire(4, LockB, index);
+  // the same window as a writer shows shared 0
+  acquire(3, LockB, index);
   send_grant(index, 1'b0, 1'b0, 1);
   settle(200);
-  check_status(4, StOk, 0, 1, 0);
-  wr(4, WinLockRel, 0);
+  check_status(3, StOk, 0, 1, 0);
+  wr(3, WinLockRel, 0);
   step(3);
   send_lock_rsp(MsgRelDone, index, 1);
   settle(200);

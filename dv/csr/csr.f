@@ -1,4 +1,5 @@
 rtl/cmg_pkg.sv
+rtl/cmg_qlock_pkg.sv
 rtl/cmg_sync.sv
 rtl/cmg_rst_sync.sv
 rtl/cmg_csr.sv

@@ -1,4 +1,5 @@
 rtl/cmg_pkg.sv
+rtl/cmg_qlock_pkg.sv
 rtl/cmg_fifo.sv
 rtl/cmg_axi_sub.sv
 rtl/cmg_gate_ctl.sv

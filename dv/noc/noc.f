@@ -1,4 +1,5 @@
 rtl/cmg_pkg.sv
+rtl/cmg_qlock_pkg.sv
 rtl/cmg_fifo.sv
 rtl/cmg_noc_rr_arb.sv
 rtl/cmg_noc_input.sv

@@ -211,11 +211,14 @@ module tb_qlock #(
     item.succ_next = drain_next;
     item.group_size = size;
 
-    // behind the FWD of the same request, a COUNT leaves the single forward port a cycle later
+    // The COUNT leaves ahead of the FWD of the same request, which then leaves the single
+    // forward port a cycle later.
     if (expect_fwd.size() > 0 && expect_fwd[$].seq == request_seq) begin
-      item.queued_behind = 1;
+      expect_fwd[$].queued_behind = 1;
+      expect_fwd.insert(expect_fwd.size() - 1, item);
+    end else begin
+      expect_fwd.push_back(item);
     end
-    expect_fwd.push_back(item);
   endfunction
 
   function automatic void expect_strobes(bit acq, bit acq_shared, bit acq_contended,

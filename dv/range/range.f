@@ -1,5 +1,6 @@
 +incdir+dv/common
 rtl/cmg_pkg.sv
+rtl/cmg_qlock_pkg.sv
 rtl/cmg_fifo.sv
 rtl/cmg_range_pkg.sv
 rtl/cmg_range_count.sv

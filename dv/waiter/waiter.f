@@ -1,5 +1,6 @@
 +incdir+dv/common
 rtl/cmg_pkg.sv
+rtl/cmg_qlock_pkg.sv
 rtl/cmg_fifo.sv
 rtl/cmg_ram_1r1w.sv
 dv/macros/fakeregfile_128x64.sv

@@ -191,8 +191,7 @@ Architecture
        freed.
      - make model (qlock_msg, qlock_msg_4tile, the planted fault
        EVICT_BUSY_ENTRY, which must fail, and the pipeline fault
-       EVICT_EMPTY_TAIL). The directed
-       test top_rw_evict_reader_holds is planned with the RTL and not written
+       EVICT_EMPTY_TAIL), top_rw_evict_reader_holds, qlock_rw_evict_idle
    * - W2
      - On the large mesh a leader 12 hops from the home grants a reader, and
        a writer one hop from the home closes the group before the leader's
@@ -203,9 +202,8 @@ Architecture
      - The last-reader bound counts from the later of the last release and
        the group's ACTIVE reaching the home, and a bound of 6hL + 2h2 + 22
        covers the crossing.
-     - the bounds table of the interface specification. The tests
-       top_rw_crossing_latency_large and top_rw_active_crossing are planned
-       with the RTL and not written
+     - top_rw_crossing_latency, top_rw_crossing_latency_large,
+       top_rw_active_crossing
    * - W3
      - T0 is reset while holding as a writer and passes a poisoned grant to
        T1 with an ACTIVE(open) that is delayed. T1 releases, TAIL empties,
@@ -216,8 +214,7 @@ Architecture
      - A reader's REL carries the poison flag of its grant, and the home
        sets the entry's flag from it while the group is not known active.
      - make model (qlock_msg, and the planted fault READER_REL_NO_POISON,
-       which must fail). The directed test top_rw_poison_late_active is planned with
-       the RTL and not written
+       which must fail), top_rw_poison_late_active
    * - W4
      - The last release of a reader group must reach the home, which alone
        counts the group, before the writer behind it is granted, so that
@@ -226,9 +223,10 @@ Architecture
      - No protocol change. The specification states this as the one handoff
        through the home, with its own bound, and keeps 2h + 10 for every
        handoff from a writer and between readers.
-     - the bounds table of the interface specification, and make model (the
-       planted fault READER_GRANTS_WRITER, which must fail). The latency tests of
-       every bound row are planned with the RTL and not written
+     - make model (the planted fault READER_GRANTS_WRITER, which must fail),
+       top_rw_drain_through_home, top_rw_acquire_latency,
+       top_rw_handoff_latency, top_rw_drain_latency and
+       top_rw_crossing_latency on both builds
    * - W5
      - A writer grants a reader group and its ACTIVE(open) to the home is
        held back by traffic. A member releases and joins again, again and
@@ -248,8 +246,8 @@ Architecture
        group of size 0 still takes its late ACTIVE(open).
      - make model (qlock_msg and qlock_msg_4tile with the invariants on the
        group size and the closure count, the pipeline faults
-       NO_BYPASS_CLOSURES and NO_BYPASS_LEADER_VALID). The unit test
-       qlock_rw_rejoin_churn is planned with the RTL and not written
+       NO_BYPASS_CLOSURES and NO_BYPASS_LEADER_VALID), qlock_rw_rejoin_churn,
+       qlock_large_rw_count_limits
    * - W6
      - The fairness bound counted at the ports the groups that hold between
        a waiter's W beat and its grant. A tile at the home node that
@@ -260,8 +258,7 @@ Architecture
      - The interface specification counts only groups first granted after
        the waiter's W beat that still hold, or are not yet granted, 2h + 4
        cycles after it. The limit stays tiles - 1.
-     - the fairness tests top_rw_fairness_small and top_rw_fairness_large,
-       planned with the RTL and not written
+     - top_rw_fairness_small, top_rw_fairness_large
 
 Later changes
 =============

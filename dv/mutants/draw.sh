@@ -57,7 +57,8 @@ candidates() {
 
 is_control() { grep -Eq 'if \(|case \(|state|valid|ready|grant|credit|busy|full|empty' <<< "$1"; }
 
-next_id=$(( $(grep -c '^M[0-9]' "$table" 2>/dev/null || true) + 1 ))
+# ids follow the highest one, because a row whose line is gone leaves the table
+next_id=$(( $(grep -o '^M[0-9]*' "$table" 2>/dev/null | tr -d M | sort -n | tail -1 | sed 's/^0*//') + 1 ))
 got_ctrl=0
 got_data=0
 op_round=0

@@ -50,7 +50,8 @@ Tile node
 ``cmg_tile_agent`` joins ``cmg_axi_sub``, ``cmg_gate_ctl`` and
 ``cmg_agent_core``. The front end converts AXI bursts into single-beat
 register accesses on an internal register bus and keeps at most one read
-outstanding toward the core. The core (split into ``cmg_agent_window``,
+outstanding toward the core. The core (split into ``cmg_agent_window``, with
+its operand, result and page registers and read port in ``cmg_agent_regs``,
 ``cmg_agent_next``, ``cmg_agent_msg`` and ``cmg_recovery``) decodes each
 access, checks launches, builds request flits and takes forwards and responses
 from the NI. The NI must never stall a forward or response at the tile, so

@@ -719,7 +719,13 @@ Rule 7 compares c with the negated increment rather than testing the sum, so
 the zero test does not wait for the adder.
 
 Both messages of a two-message case are pushed in s2 in the same cycle, so
-the forward queue takes two entries per cycle. A request reserves the most
+the forward queue takes two entries per cycle. The COUNT is placed in the
+forward queue ahead of the FWD to the TAIL reader, because the drain
+writer's wake in the crossing budget waits on the COUNT and nothing waits on
+that FWD. The NI sends one class per cycle, so in rule 2 the forward output
+is held for one cycle after the push, and the GRANT leaves first and keeps
+its 4-cycle answer. The link-only FWD is then presented 5 cycles after the
+ejection. A request reserves the most
 messages that its kind can push into each queue, which keeps s2 from ever
 stalling and the bypass distances fixed:
 

@@ -332,10 +332,23 @@ module cmg_qlock_home #(
       .count_o    (rsp_count)
   );
 
+  // A GRANT and a link-only FWD decided together would meet at the NI, which sends one class per
+  // cycle. The forward output is held back a cycle so that the GRANT keeps its 4-cycle answer.
+  logic fwd_defer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_defer_q <= 1'b0;
+    end else begin
+      fwd_defer_q <= rsp_push[0] && rsp_flit[0].hdr.mtype == MsgGrant && fwd_push[1] &&
+          !(fwd_valid_o && !fwd_ready_i);
+    end
+  end
+
   // purge markers are popped without being sent
-  assign fwd_valid_o = fwd_head_valid && !fwd_head.marker;
+  assign fwd_valid_o = fwd_head_valid && !fwd_head.marker && !fwd_defer_q;
   assign fwd_o = fwd_head.flit;
-  assign fwd_pop = fwd_head.marker || fwd_ready_i;
+  assign fwd_pop = fwd_head.marker || (fwd_ready_i && fwd_valid_o);
   assign rsp_valid_o = rsp_head_valid && !rsp_head.marker;
   assign rsp_o = rsp_head.flit;
   assign rsp_pop = rsp_head.marker || rsp_ready_i;

@@ -124,6 +124,7 @@ module qlock_formal
       assume (u_home.u_rsp_queue.read_ptr_q == '0);
       assume (u_home.u_rsp_queue.write_ptr_q == '0);
       assume (u_home.fwd_marks_q == '0);
+      assume (!u_home.fwd_defer_q);
       assume (u_home.rsp_marks_q == '0);
       assume (u_home.fwd_room_one_q && u_home.fwd_room_two_q);
       assume (u_home.rsp_room_one_q && u_home.rsp_room_two_q);

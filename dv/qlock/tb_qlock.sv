@@ -392,7 +392,9 @@ module tb_qlock #(
         entry.count++;
         expect_grant(tile, next, entry.poisoned, 1'b0, tile);
         if (entry.tail_valid) begin
+          // the GRANT leaves the NI first, so the link-only FWD leaves a cycle later
           expect_forward(entry.tail_tile, entry.tail_next, tile, next, 1'b1, 1'b1, tile);
+          expect_fwd[$].queued_behind = 1;
         end
       end else if (entry.tail_valid) begin
         expect_forward(entry.tail_tile, entry.tail_next, tile, next, 1'b1, 1'b0, tile);

@@ -593,7 +593,7 @@ Two cases send two messages for one request: rule 2 with a reader at TAIL
 (GRANT to the requester and a link-only FWD) and rule 4 closing a waiting
 group with a reader at TAIL (FWD and COUNT, both forwards). Both are pushed
 in the cycle of the decision, the GRANT ahead of the link-only FWD and the
-FWD to the TAIL reader ahead of the COUNT. Every other request sends at most
+COUNT ahead of the FWD to the TAIL reader. Every other request sends at most
 one message.
 
 Rule 7 is tested only after a REL(R) and after an ACTIVE that the home
@@ -726,9 +726,8 @@ writer's wake in the crossing budget waits on the COUNT and nothing waits on
 that FWD. The NI sends one class per cycle, so in rule 2 the forward output
 is held for one cycle after the push, and the GRANT leaves first and keeps
 its 4-cycle answer. The link-only FWD is then presented 5 cycles after the
-ejection. A request reserves the most
-messages that its kind can push into each queue, which keeps s2 from ever
-stalling and the bypass distances fixed:
+ejection. A request reserves the most messages that its kind can push into
+each queue, which keeps s2 from ever stalling and the bypass distances fixed:
 
 ============  =============  ==============
 request       forward slots  response slots

@@ -16,3 +16,11 @@ $draw 109 amo_unit amo_ecc_random 1 2 rtl/cmg_amo_unit.sv rtl/cmg_amo_alu.sv rtl
 $draw 110 waiter waiter_random 1 2 rtl/cmg_waiter.sv rtl/cmg_waiter_first.sv rtl/cmg_waiter_answer.sv
 $draw 111 barrier barrier_random 0 2 rtl/cmg_barrier.sv
 $draw 112 range_home range_random 2 2 rtl/cmg_range_home.sv rtl/cmg_range_groups.sv
+# shared and exclusive queue locks: lines changed since release 1.0 only. cmg_recovery did not
+# change, so its planned control row is drawn from the NEXT registers' reset handling instead.
+export DRAW_SINCE=1687799
+$draw 201 tile_agent agent_core_rw_random 2 2 rtl/cmg_agent_next.sv rtl/cmg_agent_window.sv rtl/cmg_agent_msg.sv rtl/cmg_agent_core.sv
+$draw 202 tile_agent agent_core_rw_reset 1 0 rtl/cmg_agent_next.sv
+$draw 203 qlock_home qlock_rw_random 2 2 rtl/cmg_qlock_home.sv rtl/cmg_qlock_decide.sv rtl/cmg_qlock_queue.sv rtl/cmg_slice_dispatch.sv
+# The changed lines of cmg_csr and cmg_slice_events are case items, strobe assigns and an
+# assertion that no operator of the list changes, so the planned csr data row has no line.

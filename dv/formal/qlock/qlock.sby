@@ -1,6 +1,6 @@
 [options]
-mode prove
-depth 6
+mode bmc
+depth 9
 
 [engines]
 smtbmc yices

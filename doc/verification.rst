@@ -392,12 +392,17 @@ stand-in stores row 0 alone and asserts that every read addresses row 0.
        input, and its link carries exactly the granted flit one cycle later.
      - k-induction, 3
    * - qlock_home
-     - cmg_qlock_home (16 sets of 2 ways), 8 lock words in set 0
-     - At most one entry, so one TAIL, per lock word. A REL never produces a
-       GRANT or a FWD. Every FWD is sent to the tile and NEXT register of the
-       ACQ taken before it for that lock. The decide stage sees the set as the
-       operations ahead left it.
-     - k-induction, 6
+     - cmg_qlock_home (16 sets of 2 ways), four tiles that follow the NEXT
+       register rules in both modes on one lock, and free requests on three
+       more lock words of its set
+     - At most one entry, so one TAIL, per lock word. A writer's REL never
+       produces a GRANT or a FWD, and a reader's REL or an ACTIVE at most a
+       GRANT to the recorded drain writer. A writer is granted by the home
+       only with no reader counted, and a reader never behind a writer or a
+       drain writer. c, the group size and the closure count equal the
+       harness's own counts of its groups, and only an idle way is evicted.
+       The decide stage sees the set as the operations ahead left it.
+     - bounded, 9
    * - amo_unit
      - cmg_amo_unit, AMOs on sync word 0 with operands sign-extended from 8
        bits
@@ -881,16 +886,18 @@ make mutants applies each row of ``dv/mutants/mutants.tsv`` to a copy of the
 RTL and runs the row's test against it. The rows are deliberate test bugs,
 never part of the product. ``dv/mutants/draw.sh`` draws the lines with shuf
 from a seed and picks each fault from a fixed list of operators, and
-``dv/mutants/draws.sh`` records every draw in order. The 30 rows are shared
-by unit size (``dv/mutants/shares.tsv``), and a unit's rows run in CI from
+``dv/mutants/draws.sh`` records every draw in order. The first 30 rows were
+shared by unit size (``dv/mutants/shares.tsv``), and a unit's rows run in CI from
 the landing in which its own tests pass (``dv/mutants/enabled.lst``). A row
 counts as killed when its test fails, its cycle watchdog included, and a
 build error or a wall-clock time-out is not a kill. A survivor gets a new
 test or a proof of equivalence (``dv/mutants/equivalent.tsv`` names the
 command that proves it), and at most two are waived in
-``dv/mutants/waivers.tsv`` with a reason. Of the 30 rows, 14 fall in
+``dv/mutants/waivers.tsv`` with a reason. Of the first 30 rows, 14 fell in
 control logic and 16 in data paths, one short of half, because the draws
-asked for 14 control lines in all.
+asked for 14 control lines in all. The table now holds 36 rows, 17 in control
+logic and 19 in data paths, after three rows left it and nine were added for
+shared and exclusive queue locks (below).
 
 make pnr and make synth run for a release.
 
@@ -913,13 +920,14 @@ Reader-writer queue locks
 =========================
 
 The model changes, tests, proofs, cover points and planted faults of this
-section are planned for the RTL of shared and exclusive queue locks, which is
-not written yet. None of them exists yet and none has run. They are written
-from the interface specification (the subsections "Shared and exclusive
+section were written for the RTL of shared and exclusive queue locks, from
+the interface specification (the subsections "Shared and exclusive
 modes" and "Queue order" of "Queue locks", the new rows of "Where requests meet", the
 tile-reset table, the counters ACQ_SHARED and DRAIN_GRANT and the bounds
 table at the end of "Targets") and from findings W1 to W4 of the design
-review. Every release 1.0 queue-lock test keeps running unchanged, because
+review. They run in make test, make formal and make mutants, and the README
+gives their results. Where what was built differs from this plan, the
+subsection says so. Every release 1.0 queue-lock test keeps running unchanged, because
 exclusive-only use must behave as before.
 
 Reference model
@@ -1371,6 +1379,17 @@ ACTIVE(open) taken with a group size of 0, two closures counted at once and
 a REL(R) that lowers c while a closure is counted and a leader is
 recorded.
 
+The harness that was built drives four tiles that follow the NEXT register
+rules on one lock word, and free requests on three more words of the set.
+The k-induction at depth 6 did not close on it, so make formal runs the
+qlock_home proof as a bounded check of 9 steps from reset (steps 0 to 8),
+which passes in about 100 seconds of CPU. Closing the induction needs
+invariants that tie the four tiles to the table and to the messages queued
+at the home, and these are not written. The same properties run as
+concurrent SVA in every bench that holds the home. The cover run
+(``dv/formal/qlock/qlock_cover.sby``) reached 3 of its 8 covers by step 9
+and no more in about 20 minutes at step 11, so it is not in make formal.
+
 New cover points
 ----------------
 
@@ -1415,19 +1434,24 @@ bind modules.
 Planted faults
 --------------
 
-New rows are added to ``dv/mutants/mutants.tsv`` once the RTL of the feature
-is in the tree, by new lines of ``dv/mutants/draws.sh``, and no existing row
-is changed. Each draw takes its candidate lines only from the RTL lines that
-the feature changed, and half of the new rows are in control logic.
+The draws of ``dv/mutants/draws.sh`` with seeds 201 to 203 took their
+candidate lines only from the RTL lines changed since release 1.0
+(``DRAW_SINCE``), and added rows M31 to M39. No existing row changed. Rows
+M14 to M16 left the table, because their lines moved from cmg_qlock_home
+into cmg_qlock_decide or were removed when the home was rebuilt.
 
 ==========  =======  ====  =====================================================
 unit        control  data  test
 ==========  =======  ====  =====================================================
 qlock_home  2        2     qlock_rw_random
 tile_agent  2        2     agent_core_rw_random
-recovery    1        0     agent_core_rw_reset
-csr         0        1     csr_small_counters
+tile_agent  1        0     agent_core_rw_reset
 ==========  =======  ====  =====================================================
+
+cmg_recovery did not change, so the control row planned for it was drawn
+from the reset handling of the NEXT registers. The changed lines of cmg_csr
+are case items and strobe assignments that no operator of the list alters,
+so the planned csr row has no line and was not drawn.
 
 Status
 ======
@@ -1435,5 +1459,7 @@ Status
 Every release 1.0 area above has its bench, and the top-level bench runs
 every operation on both builds. The README gives the measured figures, the
 coverage of the whole suite, the mutant results, and the known issues with
-their reasons. The reader-writer tests, proofs and cover points are planned
-only, and none of them has run.
+their reasons. The reader-writer model, tests, cover points, proof and
+planted faults run in make test, make formal and make mutants. The Murphi
+trace replays named above and the qlock_home cover run are not written or
+not run, and the qlock_home proof is bounded, as the subsections say.

@@ -53,6 +53,14 @@ simulation adds the macro model with `dv/cmg_sim.f`.
   poison, a TAIL per lock at its home and a NEXT register per waiter, direct
   tile-to-tile handoff, NACK and retry when a lock-table set is full,
   poisoned locks, and a clearing sweep of the lock tables after reset.
+- Shared and exclusive (reader-writer) queue locks: LOCK_ACQ data[48]
+  acquires shared, consecutive readers in the queue hold together, groups are
+  granted in the order the home accepts their ACQs, a writer hands the lock
+  to the first reader of a group and each reader to the next directly, and
+  the home counts a group's releases and grants the writer behind it. STATUS
+  bit 6 shows a shared hold, a reset reader releases without poison, and
+  ACQ_SHARED and DRAIN_GRANT count per slice. Exclusive-only use keeps
+  every release 1.0 figure.
 - The home never grants on a release, which closes the race between a
   release and a forward still in flight (the distributed queue lock of "Fast
   and scalable lock methods for video coding on many-core architecture",
@@ -91,13 +99,15 @@ simulation adds the macro model with `dv/cmg_sim.f`.
 - A 5-port mesh router with three virtual channels, credit flow control and
   a 2-cycle hop, and network interfaces that add no cycle at zero load.
 
-Release 1.0 is tagged `v1.0`. It contains every feature above on both
-builds, with the results below measured on its RTL. Every one of the 16 units
-of `make pnr` meets every check in layout, and the known issues below hold no
-data corruption or hang. After the tag, the interface specification and the
-microarchitecture manual also specify shared and exclusive (reader-writer)
-queue locks, and both Murphi models check their protocol, but no RTL
-implements them yet (see the known issues).
+Release 1.0 is tagged `v1.0` at commit d55a9ac. It holds every feature
+above except shared and exclusive queue locks, on both builds, and every one
+of the 16 units of `make pnr` meets every check in layout on its RTL.
+Shared and exclusive queue locks came after the tag. They run at the top
+level of both builds under the reference model, but the layouts of the
+changed units and `make synth` on the new RTL are not finished, so release
+1.1 is not tagged yet (see the known issues). The simulation, proof and
+mutant results below were measured on this RTL, and the synthesis and
+layout tables say which RTL they come from.
 
 ## Running
 
@@ -332,7 +342,10 @@ failing CI.
 | model_read_racing_relaunch | model weakness | when a window is launched again before the B of its earlier launch, the reference model keeps only the state before the last launch, so it can reject a value from an earlier state or take an ambiguous value as the last launch's outcome. No test presents such writes. Found by reading the model |
 | model_read_racing_writes | model weakness | with two writes to one window open at once, the reference model ends the race of an ARG0, ARG1 or STATUS read at the first B, so a read between the two B responses that shows the older value fails. No test presents such writes. Found by reading the model |
 | interrupt status bit 1 | behaviour to note | the error bit is set in every cycle the error log is non-empty, so writing 1 clears it only once the log is empty |
-| shared and exclusive queue locks | feature not yet built | The interface specification and the microarchitecture manual specify reader-writer queue locks, and both Murphi models check their protocol (`make model`). No RTL implements them yet, and no test at the ports covers them. In this RTL LOCK_ACQ ignores data[48] and acquires exclusive, STATUS bit 6 reads 0, and the counter offsets +0x24 and +0x28 of a slice answer PSLVERR. The verification plan lists the tests planned for them |
+| v1.1 layouts and synthesis | not finished | `make pnr PNR_UNIT=cmg_qlock_home` on this RTL (12 macros now) reached detailed routing, where the out-of-memory killer ended it while test builds shared the machine. Its detailed route was restarted from the global-route result. The tile agent was not laid out on this RTL, and `make synth` of both builds was not rerun. The layout and synthesis tables below give release 1.0's RTL |
+| qlock_home proof | bounded | the proof of both modes does not close by k-induction at depth 6, so make formal checks it to 9 steps from reset. Closing it needs invariants that tie the harness's four tiles to the table and the home's queued messages. Its cover run reached 3 of 8 covers and is not in make formal |
+| Murphi trace replays | not written | the verification plan names one top-level replay per counterexample of the message model's four reader-writer faults (top_murphi_rw_*). The traces and their tests are not written. W1, W3 and W4 have directed tests of their own |
+| csr mutant row | not drawn | the lines of cmg_csr changed for the two counters are case items and strobe assignments that no operator of the draw list alters, so the planned csr row has no line |
 
 Weaknesses found by reading or by the benches, not yet covered:
 
@@ -374,6 +387,5 @@ Weaknesses found by reading or by the benches, not yet covered:
   reset valid bit: the waiter's wake pass registers (next entry, fence
   pointer, wake-one flag), the range groups' age register and the range
   front end's stream operation and group-full registers.
-- cmg_agent_window holds about 615 lines of logic before its assertions, at
-  the house style's split size, and cmg_recovery_log keeps a drop-on-full
-  FIFO of its own instead of cmg_fifo (with its own assertions).
+- cmg_recovery_log keeps a drop-on-full FIFO of its own instead of cmg_fifo
+  (with its own assertions).

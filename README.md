@@ -389,3 +389,14 @@ Weaknesses found by reading or by the benches, not yet covered:
   front end's stream operation and group-full registers.
 - cmg_recovery_log keeps a drop-on-full FIFO of its own instead of cmg_fifo
   (with its own assertions).
+- top_rw_poison_late_active steps its flood until the home grants into a
+  group before its ACTIVE, which it reads from the decide signals in the
+  home's cover module, so a top-level build with `COVERAGE=0` does not
+  compile.
+- The reader-writer tile-reset tests do not check at run time that each
+  reset met its intended register state. The cover points of
+  `cg_next_rw_reset` confirm it after the run, and ABANDONED has no bin there.
+- The queue-lock bench leaves the status field of lock answers unchecked,
+  and an ignored ACTIVE(open) that wrongly set known_active would pass it,
+  because legal traffic follows it with an ACTIVE(k, W) that sets the same
+  state. Both were found by planting faults in the bench's model.

@@ -408,23 +408,32 @@
   } latency_crossing_t;
 
   // The reader queues behind the leader, and the writer's LOCK_ACQ W beat is placed offset cycles
-  // after the leader's LOCK_REL W beat. The reader releases as soon as it is granted.
+  // after the leader's LOCK_REL W beat. The reader releases as soon as it is granted. The run
+  // leaves the writer's release in flight, because the next run takes over 60 cycles to set up.
   task automatic latency_crossing_run(int unsigned leader, int unsigned reader,
                                       int unsigned writer, int offset,
                                       logic [LockAddrW-1:0] lock,
                                       output latency_crossing_t times);
     int unsigned home = slice_of(lock);
+    int unsigned hl = hops(leader, home);
+    int unsigned hr = hops(reader, home);
+    axi_result_t leader_acquire;
     axi_result_t reader_acquire;
     axi_result_t result;
+    int unsigned leader_wait;
     int unsigned reader_wait;
     int unsigned writer_wait;
 
+    // the reader's ACQ reaches the home right after the leader's
     set_gate(writer, 1'b1, 0, 1, 1, 1);
-    latency_hold(leader, 0, lock, 1'b0);
+    latency_launch(leader, 0, latency_acquire_data(lock, 1'b0), WinLockAcq, leader_acquire);
+    leader_wait = post_read(leader, reg_addr(0, WinWait));
+    latency_wait_until(leader_acquire.w_last_cycle + (hl > hr ? 2 * (hl - hr) : 0) + 2);
     latency_launch(reader, 1, latency_acquire_data(lock, 1'b1), WinLockAcq, reader_acquire);
     reader_wait = post_read(reader, reg_addr(1, WinWait));
-    latency_wait_until(reader_acquire.w_last_cycle + 2 * (hops(reader, home) + hops(leader, home)) +
-                       16);
+    wait_result(leader_wait, result);
+    latency_check_grant(leader, "setup", result.data[0], 1'b0);
+    latency_wait_until(reader_acquire.w_last_cycle + 2 * (hr + hl) + 16);
 
     fork
       begin
@@ -453,7 +462,6 @@
     latency_check_grant(writer, "crossing", result.data[0], 1'b0);
     lock_release(writer, 1);
     set_gate(writer, 1'b0, 0, 0, 1, 1);
-    latency_settle(hops(writer, home));
   endtask
 
   // the reader must release in time for the row to apply
@@ -501,6 +509,7 @@
           offset += target - actual;
         end
       end
+      latency_settle();
       if (!placed) begin
         latency_setup_missed("crossing", $sformatf("no LOCK_ACQ placed %0d cycles after LOCK_REL",
                                                    target));
@@ -543,6 +552,7 @@
                        $sformatf(" offset %0d", actual));
       end
     end
+    latency_settle();
   endtask
 
   function automatic bit rw_latency_known(string name);

@@ -50,7 +50,8 @@ Tile node
 ``cmg_tile_agent`` joins ``cmg_axi_sub``, ``cmg_gate_ctl`` and
 ``cmg_agent_core``. The front end converts AXI bursts into single-beat
 register accesses on an internal register bus and keeps at most one read
-outstanding toward the core. The core (split into ``cmg_agent_window``,
+outstanding toward the core. The core (split into ``cmg_agent_window``, with
+its operand, result and page registers and read port in ``cmg_agent_regs``,
 ``cmg_agent_next``, ``cmg_agent_msg`` and ``cmg_recovery``) decodes each
 access, checks launches, builds request flits and takes forwards and responses
 from the NI. The NI must never stall a forward or response at the tile, so
@@ -592,7 +593,7 @@ Two cases send two messages for one request: rule 2 with a reader at TAIL
 (GRANT to the requester and a link-only FWD) and rule 4 closing a waiting
 group with a reader at TAIL (FWD and COUNT, both forwards). Both are pushed
 in the cycle of the decision, the GRANT ahead of the link-only FWD and the
-FWD to the TAIL reader ahead of the COUNT. Every other request sends at most
+COUNT ahead of the FWD to the TAIL reader. Every other request sends at most
 one message.
 
 Rule 7 is tested only after a REL(R) and after an ACTIVE that the home
@@ -719,9 +720,14 @@ Rule 7 compares c with the negated increment rather than testing the sum, so
 the zero test does not wait for the adder.
 
 Both messages of a two-message case are pushed in s2 in the same cycle, so
-the forward queue takes two entries per cycle. A request reserves the most
-messages that its kind can push into each queue, which keeps s2 from ever
-stalling and the bypass distances fixed:
+the forward queue takes two entries per cycle. The COUNT is placed in the
+forward queue ahead of the FWD to the TAIL reader, because the drain
+writer's wake in the crossing budget waits on the COUNT and nothing waits on
+that FWD. The NI sends one class per cycle, so in rule 2 the forward output
+is held for one cycle after the push, and the GRANT leaves first and keeps
+its 4-cycle answer. The link-only FWD is then presented 5 cycles after the
+ejection. A request reserves the most messages that its kind can push into
+each queue, which keeps s2 from ever stalling and the bypass distances fixed:
 
 ============  =============  ==============
 request       forward slots  response slots

@@ -1041,6 +1041,15 @@ module tb_qlock #(
            item.group_size
            ));
     end
+    // a forward that goes out behind another message of its request never leaves with it
+    if (item.queued_behind != 0 && cycle - item.cycle < LatencyBudget + item.queued_behind) begin
+      fail($sformatf(
+           "%s to tile %0d left %0d cycles after its request, with the message ahead of it",
+           item.mtype.name(),
+           item.dst_tile,
+           cycle - item.cycle
+           ));
+    end
     note_latency(item);
     if (tiles_on) begin
       if (item.mtype == MsgCount) tile_count(item.dst_tile, int'(item.tag), payload);
@@ -2257,6 +2266,9 @@ module tb_qlock #(
             $urandom_range(
                 99) < shared_percent
         ));
+      end
+      if ($urandom_range(99) < 2) begin
+        send(MsgPurge, $urandom_range(tiles - 1), $urandom_range(255));
       end
       if ($urandom_range(99) < 35) begin
         held.delete();

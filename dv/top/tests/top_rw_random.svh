@@ -158,6 +158,7 @@
   task automatic test_rw_random();
     logic [LockAddrW-1:0] pool[$];
     int unsigned operations = NumTiles > 16 ? 16 : 60;
+    void'($value$plusargs("operations=%d", operations));
     wait_init();
     for (int unsigned i = 0; i < 5; i++) pool.push_back(find_lock(i % NumSlices, -1, 600 + i));
     rw_traffic(pool, operations, NumTiles > 16 ? 6 : 8, 1500, 40, 60);
@@ -240,6 +241,7 @@
       order[j] = keep;
     end
     foreach (order[i]) shared[order[i]] = i < NumTiles / 2;
+    void'($value$plusargs("rounds=%d", rounds));
 
     wait_init();
     for (int unsigned t = 0; t < NumTiles; t++) begin

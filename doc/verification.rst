@@ -1413,7 +1413,9 @@ bind modules.
        kept after its last reader, a REL(R) that sets the poison flag
      - cmg_cover_qlock_home
      - ``cov_home_rw_*``, ``cg_home_rw_rule``
-   * - a non-idle poisoned way kept from eviction for each cause, each new
+   * - a non-idle poisoned way kept from eviction for each cause (TAIL empty
+       for every cause but a drain writer, which is TAIL or queued ahead of
+       it), each new
        field through each bypass write, the input held by a two-slot
        reservation
      - cmg_cover_qlock_home

@@ -230,8 +230,8 @@ module cmg_cover_qlock_home
           current[way].count != '0;
       kept_active[way] = current[way].valid && current[way].poisoned &&
           !current[way].tail_valid && current[way].known_active;
-      kept_drain[way] = current[way].valid && current[way].poisoned && !current[way].tail_valid &&
-          current[way].drain_valid;
+      // A drain writer is TAIL or queued ahead of it, so TAIL is never empty beside one.
+      kept_drain[way] = current[way].valid && current[way].poisoned && current[way].drain_valid;
       kept_leader[way] = current[way].valid && current[way].poisoned &&
           !current[way].tail_valid && current[way].leader_valid;
     end

@@ -146,6 +146,13 @@ limits are the interface specification's.
 | handoff, LOCK_REL W beat to wake of the gated waiter | at most 2h + 10 cycles, never through the home | 2h + 6 at h = 1 to 6, and the home's ACQ counters do not move during a handoff | top_handoff_latency |
 | all 16 tiles on one lock, 20-cycle hold | every waiter within 15 handoffs, worst wait printed | worst 15 handoffs, worst wait 598 cycles | top_fairness_small |
 | all 64 tiles on one lock, 20-cycle hold | every waiter within 63 handoffs, worst wait printed | worst 63 handoffs, worst wait 2,670 cycles | top_fairness_large |
+| shared and exclusive: uncontended acquire in either mode, and a reader joining the group that holds the lock | at most 4h + 12 cycles | exactly 4h + 12 in every row: small, every tile to a lock on each slice in both modes and 15 joins each to a group granted by the home and by a writer; large, one tile for each h = 0 to 12 in both modes and 13 joins of each kind | top_rw_acquire_latency, top_rw_acquire_latency_large |
+| writer to writer, and writer to the first reader of the next group | at most 2h + 10 cycles, never through the home | 2h + 6 on the pairs of top_handoff_latency, with (0, 63) and (63, 0) at 14 hops on the large build | top_rw_handoff_latency, top_rw_handoff_latency_large |
+| a reader's grant to the wake of the next reader of its group, h' hops apart | at most 2h' + 10 cycles | 2h' + 4 on every pair: h' = 1, 2 and 6 on the small build, and 1, 2, 4, 8 and 14 on the large build | top_rw_handoff_latency, top_rw_handoff_latency_large |
+| last reader's LOCK_REL to the drain writer's wake | at most 2(h1 + h2) + 12 cycles | exactly 2(h1 + h2) + 12 for groups of one and three readers on three reader and writer pairs per build (up to 50 cycles at h1 = 12, h2 = 7) | top_rw_drain_latency, top_rw_drain_latency_large |
+| leader's LOCK_REL to the drain writer's wake when the writer's ACQ crosses the leader's ACTIVE(open) | at most 6hL + 2h2 + 22 cycles | exactly the limit: 48 and 52 cycles (small, hL = 4), 96 and 108 cycles (large, hL = 12) | top_rw_crossing_latency, top_rw_crossing_latency_large |
+| the writer's ACQ stepped across the leader's ACTIVE(open), large build, leader 12 hops and writer 1 hop from the home | 96 cycles while the ACQ arrives first, otherwise the drain and acquire bounds | 61 offsets: 54 at or under 96 (worst 96), 7 later ones exactly at the later of the drain and acquire bounds | top_rw_active_crossing |
+| shared and exclusive fairness, half of the tiles readers, 20-cycle hold | every request granted after at most tiles - 1 groups, worst wait printed | small: worst 13 groups (limit 15), 597 cycles. Large: worst 44 groups (limit 63), 2,350 cycles | top_rw_fairness_small, top_rw_fairness_large |
 | AMO throughput, 8 tiles driving one slice | 1 per cycle per slice on distinct words, 1 per 2 cycles on one word | 1.000 per cycle on distinct words and 0.500 per cycle on one word, counted at the slice | top_amo_throughput |
 | AMO unit alone, answer port ready | 1 per cycle on distinct words | 400 in 400 cycles on distinct words, 400 in 798 on one word, at both presets | amo_throughput, amo_reduced_throughput |
 | C-Lock Section 3.5 scenario, T0 to T9 | gate order 3, 0, 2 and grant order 0, 2, 3, as the interface specification's table | gated in order 3, 0, 2 and granted in order 0, 2, 3 | top_range_c_lock |
@@ -160,6 +167,7 @@ limits are the interface specification's.
 | worst arbitration wait, grants of one output | local 14, north and south 13, east and west 11 | local 14, north 4, east 3, south 4, west 5 (4x4, saturated) | noc_small_arbitration_1 |
 | queue-lock home, request to answer | 4 cycles | GRANT, FWD, REL_DONE and NACK in 4 cycles | qlock_latency |
 | same-set operations back to back | 1 per cycle | 800 operations in 800 cycles | qlock_same_set |
+| queue-lock home, shared and exclusive rules | 4 cycles | every rule answered in 4 cycles, and the second message of rule 2 (the link-only FWD) and of a closing rule 4 (the FWD after the COUNT) in 5, because the NI takes one flit per cycle | qlock_rw_rules |
 | Murphi message model, shared and exclusive modes (3 tiles, 2 locks, 3 acquires, and 4 tiles on 1 lock) | no violation | 385,051 and 243,405 states, no violation. Exclusive-only at the release 1.0 bounds: 558,173 states. The reference design's release rule fails in 7 steps, and each of 4 planted protocol faults fails | make model |
 | Murphi home pipeline model, both modes | no violation | 945,655 states, no violation, and each of 13 planted bypass and decision faults fails within 10 cycles | make model |
 | formal proofs | ordering, exclusive ownership, nothing lost or duplicated, a bounded proof with its depth | 15 runs pass, 9 proofs by k-induction (router credit loop, buffer order, arbiter, switch, queue-lock table, barrier releases, AMO serial order, the waiter's answers and wake order with a 4-entry table), the range home's three properties bounded at 16, 14 and 15 cycles, and 3 cover runs. They took 25 minutes in all in the CI run below, the longest 429 s | make formal |

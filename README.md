@@ -175,6 +175,12 @@ limits are the interface specification's.
 | planted faults | 30 drawn across the units, survivors proved or at most two waived | 26 of 30 killed, 3 proved equivalent (M18 and M12 by eqy, M07 by a SymbiYosys miter from reset), 1 waived (M29) | make mutants, dv/csr/m18_eqy.sh, dv/formal/mutants/m07_equiv.sh, dv/formal/mutants/m12_eqy.sh |
 | CI run, `.ci/run` on a clean clone with an empty HOME | aim at half an hour | 1,964 s (32 minutes) wall and 9,142 s (152 minutes) of CPU on an idle 8-core machine, every check passing (290 tests, 15 formal runs, coverage, 26 mutants killed and 3 proved, M29 waived). CPU by step: builds 3,310 s (top_large alone 1,147 s), tests 3,060 s, mutants 1,279 s, elab 610 s, formal 515 s, lint 365 s | .ci/run |
 
+The synthesis and layout tables below were measured on release 1.0's RTL.
+Shared and exclusive queue locks changed cmg_qlock_home (a 96-bit way, so 12
+macros instead of 8, and a decide stage of its own), the tile agent's NEXT
+registers and window, and cmg_csr, and none of these was synthesized or laid
+out again (see the known issues).
+
 Synthesis at the slow corner, 2,350 ps clock, from `syn/run_synth.sh <unit>`
 (ASAP7, Yosys without ABC optimization, small modules flattened into their
 parents, ideal clock, before placement), each unit with its small-build

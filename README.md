@@ -132,7 +132,9 @@ any missing tool (ccache among them). It runs the three steps in that order,
 with the parts of each side by side so that every timed run has a core of its
 own, keeps a compiler cache for the mutant copies in a temporary folder, and
 ends with the CPU time of each step, the wall time, the core count and the
-total CPU time.
+total CPU time. The run used 7,103 s of CPU (118 minutes, see the results
+below), so a machine with 2 cores ends inside the 120-minute limit of CI with
+about an hour to spare.
 
 ## Measured results
 
@@ -170,10 +172,10 @@ limits are the interface specification's.
 | queue-lock home, shared and exclusive rules | 4 cycles | every rule answered in 4 cycles, and the second message of rule 2 (the link-only FWD) and of a closing rule 4 (the FWD after the COUNT) in 5, because the NI takes one flit per cycle | qlock_rw_rules |
 | Murphi message model, shared and exclusive modes (3 tiles, 2 locks, 3 acquires, and 4 tiles on 1 lock) | no violation | 385,051 and 243,405 states, no violation. Exclusive-only at the release 1.0 bounds: 558,173 states. The reference design's release rule fails in 7 steps, and each of 4 planted protocol faults fails | make model |
 | Murphi home pipeline model, both modes | no violation | 945,655 states, no violation, and each of 13 planted bypass and decision faults fails within 10 cycles | make model |
-| formal proofs | ordering, exclusive ownership, nothing lost or duplicated, a bounded proof with its depth | 15 runs pass, 9 proofs by k-induction (router credit loop, buffer order, arbiter, switch, queue-lock table, barrier releases, AMO serial order, the waiter's answers and wake order with a 4-entry table), the range home's three properties bounded at 16, 14 and 15 cycles, and 3 cover runs. They took 25 minutes in all in the CI run below, the longest 429 s | make formal |
-| RTL line and branch coverage | 90% and 90% | 99.2% of lines (2,898 of 2,921 line points) and 98.7% of branches (1,054 of 1,068) over the whole suite with no exclusion, and all 249 cover points hit | make coverage |
-| planted faults | 30 drawn across the units, survivors proved or at most two waived | 26 of 30 killed, 3 proved equivalent (M18 and M12 by eqy, M07 by a SymbiYosys miter from reset), 1 waived (M29) | make mutants, dv/csr/m18_eqy.sh, dv/formal/mutants/m07_equiv.sh, dv/formal/mutants/m12_eqy.sh |
-| CI run, `.ci/run` on a clean clone with an empty HOME | aim at half an hour | 1,964 s (32 minutes) wall and 9,142 s (152 minutes) of CPU on an idle 8-core machine, every check passing (290 tests, 15 formal runs, coverage, 26 mutants killed and 3 proved, M29 waived). CPU by step: builds 3,310 s (top_large alone 1,147 s), tests 3,060 s, mutants 1,279 s, elab 610 s, formal 515 s, lint 365 s | .ci/run |
+| formal proofs | ordering, exclusive ownership, nothing lost or duplicated, a bounded proof with its depth | 15 runs pass, 8 proofs by k-induction (router credit loop, buffer order, arbiter, switch, barrier releases, AMO serial order, the waiter's answers and wake order with a 4-entry table), the queue-lock home in both modes bounded at 9 steps, the range home's three properties bounded at 16, 14 and 15 cycles, and 3 cover runs. They took 347 s of CPU in all in the CI run below, the longest 89 s | make formal |
+| RTL line and branch coverage | 90% and 90% | 99.2% of lines (3,198 of 3,223 line points) and 98.7% of branches (1,166 of 1,181) over the whole suite with no exclusion, and all 343 cover points hit | make coverage |
+| planted faults | 30 drawn across the units, then rows drawn from the lines each feature changed, survivors proved or at most two waived | 36 rows: 32 killed, 3 proved equivalent (M18 and M12 by eqy, M07 by a SymbiYosys miter from reset), 1 waived (M29). Rows M31 to M39 were drawn from the lines changed for shared and exclusive locks and are all killed. M14 to M16 left the table with their lines | make mutants, dv/csr/m18_eqy.sh, dv/formal/mutants/m07_equiv.sh, dv/formal/mutants/m12_eqy.sh |
+| CI run, `.ci/run` on a clean clone with an empty HOME | aim at half an hour, and at most 150 minutes of CPU so that a 2-core machine ends inside the 120-minute limit | 1,293 s (21 minutes) wall and 7,103 s (118 minutes) of CPU on 8 cores, every check passing (332 tests, 15 formal runs, coverage, 32 mutants killed and 3 proved, M29 waived). CPU by step: builds 3,683 s (top_large 1,720 s, top_small 734 s), tests 1,174 s, mutants 1,177 s, elab 467 s, formal 359 s, lint 241 s. A layout ran beside it from the mutant step on | .ci/run |
 
 The synthesis and layout tables below were measured on release 1.0's RTL.
 Shared and exclusive queue locks changed cmg_qlock_home (a 96-bit way, so 12
@@ -351,8 +353,7 @@ failing CI.
 | waiter proofs | smaller table | waiter_answer and waiter_wake_order close by k-induction on a 4-entry table. At 8 and 32 entries they did not finish in seven minutes. The concurrent SVA of the same properties runs at full size in the waiter bench. Every recorded WAIT answered at least once (a liveness property) is not proved |
 | M29 | waived mutant | the extra loop pass reads an out-of-range bank entry, which Verilator returns as the in-range one, so no simulation can kill it, and eqy cannot prove it through the X. The reason is in `dv/mutants/waivers.tsv` |
 | mutant split | rule not met | 14 of the 30 rows are in control logic and 16 in data paths, one short of half, because the draws of dv/mutants/draws.sh asked for 14 control lines in all. Draws only add rows and the table holds 30, so the split stays |
-| CI CPU time | missed target after the second attempt | 9,142 s (152 minutes) of CPU in the last rehearsal on an idle machine, against the 150 minutes that leave a machine with 2 cores a margin inside the 120-minute limit (184 minutes before the first attempt, 160 after it). On 2 cores the run would need at least 76 minutes. The second attempt shares the compiler cache between the test builds and the mutant copies, compiles the simulation C++ without exceptions and builds one precompiled header per build, which took the builds from 3,625 to 3,310 s and the mutants from 1,783 to 1,279 s. The tests rose from 2,719 to 3,060 s. Five new tests take 81 s of it, and the rest, spread over most top-level tests, was not traced. Profiles of the longest tests put over 85% of their CPU in the design's C++, which is compiled at -O0 because the testbench's coroutines take gcc over half an hour at -Os. This release's own rehearsal (.ci/run on a clean clone of 8f95a85 with an empty HOME, the same tests as the tagged RTL) passed with 290 tests, 15 formal runs, coverage and every mutant, but it shared the 8 cores with two layouts, a synthesis, a gate-level run and the model checks, and took 4,840 s wall and 10,614 s (176 minutes) of CPU, so it gives no idle figure |
-| top-level test builds | CI time | Verilator 5.052 writes every scheduled function once per instance, so the C++ of top_small is 136 MB, of which the tile agents take 34 MB and the slices 27 MB. Its hierarchical mode stops with an internal error on the type parameters. The top-level builds now compile in 4 jobs, which cut the peak memory of top_small from 3.06 to 1.82 GB |
+| top-level test builds | CI time | Verilator 5.052 writes every scheduled function once per instance, so the C++ of top_small is 136 MB, of which the tile agents take 34 MB and the slices 27 MB. Its hierarchical mode stops with an internal error on the type parameters. The top-level builds of top_small and top_large compile each C++ file on its own in 4 jobs, the design's files at -O1 and the files that hold testbench coroutines at -O0, because gcc takes over half an hour for those at -O1. This doubled the CPU of those builds and cut their tests' CPU to about a fifth. top_reduced stays at -O0 in four groups |
 | model_read_racing_relaunch | model weakness | when a window is launched again before the B of its earlier launch, the reference model keeps only the state before the last launch, so it can reject a value from an earlier state or take an ambiguous value as the last launch's outcome. No test presents such writes. Found by reading the model |
 | model_read_racing_writes | model weakness | with two writes to one window open at once, the reference model ends the race of an ARG0, ARG1 or STATUS read at the first B, so a read between the two B responses that shows the older value fails. No test presents such writes. Found by reading the model |
 | interrupt status bit 1 | behaviour to note | the error bit is set in every cycle the error log is non-empty, so writing 1 clears it only once the log is empty |

@@ -132,9 +132,8 @@ any missing tool (ccache among them). It runs the three steps in that order,
 with the parts of each side by side so that every timed run has a core of its
 own, keeps a compiler cache for the mutant copies in a temporary folder, and
 ends with the CPU time of each step, the wall time, the core count and the
-total CPU time. The run used 7,103 s of CPU (118 minutes, see the results
-below), so a machine with 2 cores ends inside the 120-minute limit of CI with
-about an hour to spare.
+total CPU time. The last run used 7,103 s of CPU (118 minutes, see the
+results below), so on 2 cores it needs at least 59 minutes.
 
 ## Measured results
 

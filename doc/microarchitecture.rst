@@ -666,7 +666,13 @@ only a writer adds the policy's poison. A tile reset leaves RELEASING and
 ACTIVATING registers as they are, and neither counts for DUP_LOCK, because
 both have already passed the lock on. A tile may acquire a lock again while
 its register for that lock is RELEASING or ACTIVATING, and its new ACQ
-reaches the home after that register's REL or ACTIVE.
+reaches the home after that register's REL or ACTIVE. To keep that order, a
+LOCK_ACQ beat is held while any NEXT register still has an ACTIVE or a
+reader's REL to send, which never happens in exclusive-only traffic, and a
+FREE register that still owes a GRANT, REL or ACTIVE is not taken. A reader
+whose REL is still queued when a FWD arrives sends it all the same, because
+the home counts every reader's release, and a writer in ACTIVATING whose
+COUNT arrives before its ACTIVE(open) has left sends only ACTIVE(k, W).
 
 Every other pair of state and message is an error and trips an assertion. A
 link-only FWD never reaches a writer, and a COUNT never reaches a reader.

@@ -410,6 +410,12 @@ Weaknesses found by reading or by the benches, not yet covered:
 - The reader-writer tile-reset tests do not check at run time that each
   reset met its intended register state. The cover points of
   `cg_next_rw_reset` confirm it after the run, and ABANDONED has no bin there.
+- The reference model accepts any ErrPoisonEvicted record for a lock once
+  it could have been evicted, and in random traffic it checks group order and
+  the lower bounds of DRAIN_GRANT and WAIT_SUM only on locks whose queue
+  order is certain. Elsewhere it checks a writer alone, one reader group at a
+  time and poison. It has no check that a gated window is woken at its
+  grant, so a lost wake shows only as the test's cycle watchdog.
 - The queue-lock bench leaves the status field of lock answers unchecked,
   and an ignored ACTIVE(open) that wrongly set known_active would pass it,
   because legal traffic follows it with an ACTIVE(k, W) that sets the same

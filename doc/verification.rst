@@ -986,6 +986,9 @@ wake                              a gated window of either mode is not woken at
                                   its grant
 ================================  ==============================================
 
+The wake check of the table is not in the model that was built. A gated
+window that is not woken at its grant ends its test at the cycle watchdog.
+
 A lock counts as holding a way while a window holds or waits for it in either
 mode, and after that until the REL of every release, and the last group's
 ACTIVE, can have reached the home by the rule of the interface

@@ -229,15 +229,15 @@ package cmg_pkg;
 
   // request payload views
   typedef struct packed {
-    logic [LockAddrW-1:0]              lock_addr;
-    logic                              poison;
-    logic [StatW-1:0]                  wait_cycles;
-    logic                              shared;
-    logic                              has_succ;
-    logic                              open;
-    logic [GroupSizeW-1:0]             group_size;
-    logic [TileIdW-1:0]                drain_tile;
-    logic [NextW-1:0]                  drain_next;
+    logic [LockAddrW-1:0]                lock_addr;
+    logic                                poison;
+    logic [StatW-1:0]                    wait_cycles;
+    logic                                shared;
+    logic                                has_succ;
+    logic                                open;
+    logic [GroupSizeW-1:0]               group_size;
+    logic [TileIdW-1:0]                  drain_tile;
+    logic [NextW-1:0]                    drain_next;
     logic [ReqPayloadW-LockReqUsedW-1:0] unused;
   } cmg_lock_req_t;
 
@@ -266,11 +266,11 @@ package cmg_pkg;
 
   // forward payload, FWD and COUNT (succ_tile and succ_next name the drain writer in COUNT)
   typedef struct packed {
-    logic [TileIdW-1:0]                                  succ_tile;
-    logic [NextW-1:0]                                    succ_next;
-    logic                                                succ_shared;
-    logic                                                link_only;
-    logic [GroupSizeW-1:0]                               group_size;
+    logic [TileIdW-1:0]                                succ_tile;
+    logic [NextW-1:0]                                  succ_next;
+    logic                                              succ_shared;
+    logic                                              link_only;
+    logic [GroupSizeW-1:0]                             group_size;
     logic [FwdPayloadW-TileIdW-NextW-2-GroupSizeW-1:0] unused;
   } cmg_fwd_t;
 

@@ -356,7 +356,7 @@ failing CI.
 | model_read_racing_relaunch | model weakness | when a window is launched again before the B of its earlier launch, the reference model keeps only the state before the last launch, so it can reject a value from an earlier state or take an ambiguous value as the last launch's outcome. No test presents such writes. Found by reading the model |
 | model_read_racing_writes | model weakness | with two writes to one window open at once, the reference model ends the race of an ARG0, ARG1 or STATUS read at the first B, so a read between the two B responses that shows the older value fails. No test presents such writes. Found by reading the model |
 | interrupt status bit 1 | behaviour to note | the error bit is set in every cycle the error log is non-empty, so writing 1 clears it only once the log is empty |
-| v1.1 layouts and synthesis | not finished | `make pnr PNR_UNIT=cmg_qlock_home` on this RTL (12 macros now) reached detailed routing, where the out-of-memory killer ended it while test builds shared the machine. Its detailed route was restarted from the global-route result. The tile agent was not laid out on this RTL, and `make synth` of both builds was not rerun. The layout and synthesis tables below give release 1.0's RTL |
+| v1.1 layouts and synthesis | not finished | `make pnr PNR_UNIT=cmg_qlock_home` on this RTL maps the home to 15,901 cells and 12 macros and meets setup after global route with +78.8 ps, on the path from the bypass select of the decide stage into the response queue (release 1.0: 7,888 cells, +532.8 ps after routing). Its detailed route was ended twice by the out-of-memory killer while test builds shared the machine, and a third run from the global-route result had not finished at landing. The tile agent was not laid out on this RTL, and `make synth` of both builds was not rerun |
 | qlock_home proof | bounded | the proof of both modes does not close by k-induction at depth 6, so make formal checks it to 9 steps from reset. Closing it needs invariants that tie the harness's four tiles to the table and the home's queued messages. Its cover run reached 3 of 8 covers and is not in make formal |
 | Murphi trace replays | not written | the verification plan names one top-level replay per counterexample of the message model's four reader-writer faults (top_murphi_rw_*). The traces and their tests are not written. W1, W3 and W4 have directed tests of their own |
 | csr mutant row | not drawn | the lines of cmg_csr changed for the two counters are case items and strobe assignments that no operator of the draw list alters, so the planned csr row has no line |

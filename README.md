@@ -132,8 +132,8 @@ any missing tool (ccache among them). It runs the three steps in that order,
 with the parts of each side by side so that every timed run has a core of its
 own, keeps a compiler cache for the mutant copies in a temporary folder, and
 ends with the CPU time of each step, the wall time, the core count and the
-total CPU time. The last run used 7,103 s of CPU (118 minutes, see the
-results below), so on 2 cores it needs at least 59 minutes.
+total CPU time. The last run used 6,574 s of CPU (109 minutes, see the
+results below), so on 2 cores it needs at least 55 minutes.
 
 ## Measured results
 
@@ -174,7 +174,7 @@ limits are the interface specification's.
 | formal proofs | ordering, exclusive ownership, nothing lost or duplicated, a bounded proof with its depth | 15 runs pass, 8 proofs by k-induction (router credit loop, buffer order, arbiter, switch, barrier releases, AMO serial order, the waiter's answers and wake order with a 4-entry table), the queue-lock home in both modes bounded at 9 steps, the range home's three properties bounded at 16, 14 and 15 cycles, and 3 cover runs. They took 347 s of CPU in all in the CI run below, the longest 89 s | make formal |
 | RTL line and branch coverage | 90% and 90% | 99.2% of lines (3,198 of 3,223 line points) and 98.7% of branches (1,166 of 1,181) over the whole suite with no exclusion, and all 343 cover points hit | make coverage |
 | planted faults | 30 drawn across the units, then rows drawn from the lines each feature changed, survivors proved or at most two waived | 36 rows: 32 killed, 3 proved equivalent (M18 and M12 by eqy, M07 by a SymbiYosys miter from reset), 1 waived (M29). Rows M31 to M39 were drawn from the lines changed for shared and exclusive locks and are all killed. M14 to M16 left the table with their lines | make mutants, dv/csr/m18_eqy.sh, dv/formal/mutants/m07_equiv.sh, dv/formal/mutants/m12_eqy.sh |
-| CI run, `.ci/run` on a clean clone with an empty HOME | aim at half an hour, and at most 150 minutes of CPU so that a 2-core machine ends inside the 120-minute limit | 1,293 s (21 minutes) wall and 7,103 s (118 minutes) of CPU on 8 cores, every check passing (332 tests, 15 formal runs, coverage, 32 mutants killed and 3 proved, M29 waived). CPU by step: builds 3,683 s (top_large 1,720 s, top_small 734 s), tests 1,174 s, mutants 1,177 s, elab 467 s, formal 359 s, lint 241 s. A layout ran beside it from the mutant step on | .ci/run |
+| CI run, `.ci/run` on a clean clone with an empty HOME | aim at half an hour, and at most 150 minutes of CPU so that a 2-core machine ends inside the 120-minute limit | 1,287 s (21 minutes) wall and 6,574 s (109 minutes) of CPU on 8 cores, every check passing (332 tests, 15 formal runs, coverage, 32 mutants killed and 3 proved, M29 waived). CPU by step: builds 3,511 s (top_large 1,569 s), tests 1,068 s, mutants 999 s, elab 423 s, formal 326 s, lint 244 s. A layout shared the machine throughout | .ci/run |
 
 The synthesis and layout tables below were measured on release 1.0's RTL.
 Shared and exclusive queue locks changed cmg_qlock_home (a 96-bit way, so 12

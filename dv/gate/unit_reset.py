@@ -12,6 +12,7 @@ import sys
 RESET_CYCLES = 16
 CHECK_CYCLES = 32
 ROUTER_PORTS = 5
+EVENT_BITS = 8
 
 # whole ports that are handshakes, levels or reset-value registers
 CONTROL_NAME = re.compile(r"(valid|ready|done|room|used|pop|irq|wait_req|wake|doorbell)_o$")
@@ -29,13 +30,13 @@ def control_bits(name, width):
         link = width // ROUTER_PORTS
         return [port * link + link - 1 for port in range(ROUTER_PORTS)]
 
-    # cmg_slice_event_t: six event bits and one valid per wait source above the
+    # cmg_slice_event_t: eight event bits and one valid per wait source above the
     # 32-bit wait counts
     if name == "event_o":
-        if (width - 6) % 33:
-            sys.exit(f"unit_reset: event_o is {width} bits, not 6 + 33 per wait source")
-        sources = (width - 6) // 33
-        return list(range(width - 6 - sources, width))
+        if (width - EVENT_BITS) % 33:
+            sys.exit(f"unit_reset: event_o is {width} bits, not {EVENT_BITS} + 33 per wait source")
+        sources = (width - EVENT_BITS) // 33
+        return list(range(width - EVENT_BITS - sources, width))
 
     # cmg_axi_rsp_t: aw_ready, w_ready, b_valid, ar_ready and r_valid
     if name == "axi_rsp_o":

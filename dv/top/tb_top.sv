@@ -560,6 +560,7 @@ module tb_top #(
   `include "tests/top_rw_directed.svh"
   `include "tests/top_rw_latency.svh"
   `include "tests/top_rw_random.svh"
+  `include "tests/top_murphi_rw.svh"
 
   task automatic group_test(string name);
 `ifdef TOP_RANGE
@@ -599,6 +600,10 @@ module tb_top #(
     end
     if (rw_random_known(name)) begin
       rw_random_test(name);
+      return;
+    end
+    if (murphi_rw_known(name)) begin
+      murphi_rw_test(name);
       return;
     end
 `endif

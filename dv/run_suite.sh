@@ -38,6 +38,24 @@ run_one() {
 export -f run_one
 export build logs COVERAGE
 
+# every Murphi counterexample trace needs its top-level replay, top_murphi_<trace name>
+untested=0
+traces=$(ls dv/tests/cases/murphi/*_trace.txt 2>/dev/null)
+if [ -z "$traces" ]; then
+  echo "FAIL no Murphi traces found in dv/tests/cases/murphi"
+  untested=1
+fi
+for trace in $traces; do
+  name=$(basename "$trace" _trace.txt)
+  test=top_murphi_$name
+  # the reference rule's trace is replayed by the release 1.0 test of the same race
+  [ "$name" = reference_rule ] && test=top_murphi_release_before_fwd
+  if ! sed -e 's/#.*//' dv/top/tests.lst | awk -v n="$test" '$1 == n {f=1} END {exit !f}'; then
+    echo "FAIL $trace has no test $test in dv/top/tests.lst"
+    untested=$((untested + 1))
+  fi
+done
+
 # Runs are started longest first, so that a long top-level run does not start last
 # and keep one job busy after the others are done. A run's length is taken as the
 # size of its binary, times its +max_cycles over the default of 200000.
@@ -82,4 +100,5 @@ cpu=$(awk '{ sub(/.*cpu /, ""); t += $1 } END { print t + 0 }' <<< "$results")
 echo "test runs: $total, $cpu s of cpu"
 echo "known issues failing: $known_failed"
 echo "$passed passed, $failed failed"
-[ $failed -eq 0 ]
+[ $untested -eq 0 ] || echo "Murphi traces without a top-level test: $untested"
+[ $failed -eq 0 ] && [ $untested -eq 0 ]

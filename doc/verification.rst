@@ -256,6 +256,14 @@ Top-level tests
      - A release that reaches the home before the FWD to the releaser, and a register reused for the same lock while its REL is in flight, with the later waiters checked to stay waiting.
    * - top_murphi_pipe_merge_stage1, top_murphi_pipe_merge_stage2, top_murphi_sweep_end
      - ACQs of one lock from two or three tiles one hop from the home, launched 0 to 6 cycles apart so that they meet in each stage of the home pipeline, and ACQs launched in the first cycle after rst_ni from random table contents, which must be granted after the sweep and not NACKed.
+   * - top_murphi_rw_evict_busy_entry
+     - Under the poison policy, tile 3 holds L exclusive and tile 5 waits shared and is reset. Tile 6 holds the other three ways of the set of L. Tile 3 is reset with its ACTIVE held back, and tile 6 then acquires a fifth lock of the set. That ACQ must be NACKed until the ACTIVE has reached the home and then evict L, with one ErrPoisonEvicted record, and both reset tiles must complete eight acquires.
+   * - top_murphi_rw_reader_rel_no_poison
+     - The same handoff with no full set. Tile 6 acquires L shared after the abandoned reader's REL and before the ACTIVE, and must be granted by the home with poison 1. A writer after it must also see poison 1.
+   * - top_murphi_rw_reader_grants_writer
+     - Under the release policy, tile 3 holds L, tile 5 waits shared and tile 6 queues exclusive behind it. Tile 3 is reset 0 to 24 cycles (in steps of 3) after tile 6's launch. Tile 5 must hold alone while tile 6 stays PENDING, and tile 6 is granted after tile 5 releases. At least one step must have the home take the ACTIVE(open) after the group was closed.
+   * - top_murphi_rw_early_drain_grant
+     - Tile 3 holds L, and tiles 4 (shared) and 6 (exclusive), both one hop from the home, launch 1 to 4 cycles apart. Neither is granted while tile 3 holds, tile 4 then holds alone, and tile 6 is granted after it releases. In every step the home must open the group and then close it.
    * - top_tile_reset_holding
      - Tile reset while holding locks, under both recovery policies, then an access in the first cycle after it.
    * - top_tile_reset_queued
@@ -1180,17 +1188,31 @@ The remaining directed tests run on the small build.
 
 Each counterexample trace that a planted fault of the message model leaves
 under ``dv/tests/cases/murphi/`` (``rw_<switch>_trace.txt``, written by
-``make -C dv/murphi msg-fault-<SWITCH>``) gets one top-level test, named
-``top_murphi_`` followed by the file's name without ``_trace.txt``. The test
-replays the trace's message order at the ports with three tiles and two locks,
-as the release 1.0 cases do, and checks the property that the trace broke
-together with one grant per acquire. make test fails when such a trace has no
-test of that name in ``dv/top/tests.lst``. No such trace has been written yet.
-The four switches of the message model give top_murphi_rw_evict_busy_entry
-(the sequence of W1), top_murphi_rw_reader_rel_no_poison (W3),
-top_murphi_rw_reader_grants_writer and top_murphi_rw_early_drain_grant. The
-folder holds only ``reference_rule_trace.txt``, from the reference design's
-release rule, which top_murphi_release_before_fwd replays.
+``make -C dv/murphi msg-fault-<SWITCH>``) has one top-level test, named
+``top_murphi_`` followed by the file's name without ``_trace.txt``. The four
+traces give top_murphi_rw_evict_busy_entry (the sequence of W1),
+top_murphi_rw_reader_rel_no_poison (W3), top_murphi_rw_reader_grants_writer
+and top_murphi_rw_early_drain_grant, listed with the release 1.0 cases in the
+table of top-level tests. Each test replays the order in which the home takes
+the trace's requests, at the ports of the small build with three tiles on the
+trace's lock, and checks the property that the trace broke. It also counts the
+GRANT messages that reach each of the three tiles, which must equal the
+acquires that tile made. make test fails when a trace in that folder has no
+test of its name in ``dv/top/tests.lst``. The one exception is
+``reference_rule_trace.txt``, from the reference design's release rule, which
+top_murphi_release_before_fwd replays.
+
+The ports cannot force every interleaving of a trace, so each test drives the
+nearest order and confirms it from the home's decisions, as the queue-lock
+cover points of slice 0 see them. In three traces the first writer is reset
+while its ACQ waits, which lets the FWD reach it ahead of its grant. At the
+ports it is reset while holding, which passes the lock on with the same
+messages. In the two poison traces a flood of ADDs from tiles 1 and 2 (and
+tile 0 from the fourth pass on) holds back that writer's ACTIVE, and the next
+ACQ is launched once the home has taken the abandoned reader's REL. A test
+that does not reach the trace's order in six passes fails. The trace of
+top_murphi_rw_evict_busy_entry fills a one-entry table, which the test
+replaces with a set whose other three ways one tile holds.
 
 Random and fairness tests
 -------------------------

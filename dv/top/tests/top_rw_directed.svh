@@ -452,15 +452,29 @@
 
   bit rw_flood_on = 1'b0;
 
-  // home grants of a reader into a group whose ACTIVE has not arrived, as the cover point
-  // cov_home_rw_grant_open_group of slice 0 sees them
+  // Home grants of a reader into a group whose ACTIVE has not arrived are read at the decide
+  // stage of slice 0, because the ports show the same grant whichever of the ACQ and the
+  // ACTIVE reaches the home first.
   localparam int unsigned RwHomeNode = Cfg.slice_node[0].y * Cfg.mesh_x + Cfg.slice_node[0].x;
   int unsigned rw_open_grants = 0;
   if (!Large && !Reduced) begin : g_rw_open_grants
+    logic                            decide;
+    cmg_qlock_pkg::cmg_qlock_op_t    op;
+    logic                            hit;
+    cmg_qlock_pkg::cmg_qlock_entry_t entry;
+
+    assign decide = g_small.u_dut.u_top.gen_node[RwHomeNode].gen_slice.u_slice.u_qlock_home
+        .s2_valid_q;
+    assign op = g_small.u_dut.u_top.gen_node[RwHomeNode].gen_slice.u_slice.u_qlock_home.s2_q;
+    assign hit = |g_small.u_dut.u_top.gen_node[RwHomeNode].gen_slice.u_slice.u_qlock_home
+        .u_decide.hit;
+    assign entry = g_small.u_dut.u_top.gen_node[RwHomeNode].gen_slice.u_slice.u_qlock_home
+        .u_decide.entry;
+
+    // rule 3 with TAIL empty and a leader recorded
     always @(posedge clk) begin
-      if (rst_n && g_small.u_dut.u_top.gen_node[RwHomeNode].gen_slice.u_slice.u_qlock_home
-              .u_cov_qlock_home.decide && g_small.u_dut.u_top.gen_node[RwHomeNode].gen_slice
-              .u_slice.u_qlock_home.u_cov_qlock_home.rule.name() == "RuleReaderOpenGrant") begin
+      if (rst_n && decide && op.op == cmg_qlock_pkg::OpAcq && op.shared && hit &&
+          entry.leader_valid && !entry.tail_valid) begin
         rw_open_grants++;
       end
     end

@@ -170,6 +170,8 @@ module cmg_cover_next (
       bins reader_backoff = {{1'b0, 1'b1, Backoff}};
       bins reader_held = {{1'b0, 1'b1, Held}};
       bins reader_releasing = {{1'b0, 1'b1, Releasing}};
+      bins writer_abandoned = {{1'b0, 1'b0, Abandoned}};
+      bins reader_abandoned = {{1'b0, 1'b1, Abandoned}};
       bins writer_waiting_poison = {{1'b1, 1'b0, Waiting}};
       bins writer_backoff_poison = {{1'b1, 1'b0, Backoff}};
       bins writer_held_poison = {{1'b1, 1'b0, Held}};
@@ -179,6 +181,8 @@ module cmg_cover_next (
       bins reader_backoff_poison = {{1'b1, 1'b1, Backoff}};
       bins reader_held_poison = {{1'b1, 1'b1, Held}};
       bins reader_releasing_poison = {{1'b1, 1'b1, Releasing}};
+      bins writer_abandoned_poison = {{1'b1, 1'b0, Abandoned}};
+      bins reader_abandoned_poison = {{1'b1, 1'b1, Abandoned}};
     }
   endgroup
 

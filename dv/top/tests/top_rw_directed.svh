@@ -1032,6 +1032,81 @@
 
   // top_rw_tile_reset_writer and top_rw_tile_reset_reader
 
+  // encodings of cmg_agent_next
+  typedef enum logic [2:0] {
+    RwNextFree,
+    RwNextWaiting,
+    RwNextBackoff,
+    RwNextHeld,
+    RwNextReleasing,
+    RwNextAbandoned,
+    RwNextActivating
+  } rw_next_state_e;
+
+  // The NEXT register states are read inside each tile agent in the cycle in which the
+  // recovery sequence releases them, because WAITING and BACKOFF both read PENDING at the
+  // ports, and RELEASING and ACTIVATING follow a LOCK_REL that has already ended.
+  bit rw_reset_seen[NumTiles][8][2];
+  int unsigned rw_reset_count[NumTiles] = '{default: 0};
+  if (!Large && !Reduced) begin : g_rw_reset_states
+    for (genvar t = 0; t < NumTiles; t++) begin : g_tile
+      logic release_all;
+      assign release_all = g_small.u_dut.u_top.gen_node[t].u_tile_agent.u_core.u_next
+          .release_all_i;
+      always @(posedge clk) begin
+        if (rst_n && release_all) rw_reset_count[t] = rw_reset_count[t] + 1;
+      end
+      for (genvar i = 0; i < NumNext; i++) begin : g_next
+        logic [2:0] state;
+        logic       shared;
+        assign state = g_small.u_dut.u_top.gen_node[t].u_tile_agent.u_core.u_next.regs_q[i].state;
+        assign shared = g_small.u_dut.u_top.gen_node[t].u_tile_agent.u_core.u_next.regs_q[i]
+            .shared;
+        always @(posedge clk) begin
+          if (rst_n && release_all) rw_reset_seen[t][state][shared] = 1'b1;
+        end
+      end
+    end
+  end
+
+  function automatic void rw_clear_reset_states(int unsigned t);
+    for (int s = 0; s < 8; s++) begin
+      for (int m = 0; m < 2; m++) rw_reset_seen[t][s][m] = 1'b0;
+    end
+  endfunction
+
+  // the tile reset, which must find a register of the tile in the given state and mode
+  task automatic rw_reset_in_state(int unsigned t, rw_next_state_e state, bit reader, string what,
+                                   int unsigned length = 6);
+    int unsigned resets = rw_reset_count[t];
+    string seen = "";
+    rw_clear_reset_states(t);
+    rw_tile_reset(t, length);
+    if (Large || Reduced) begin
+      error($sformatf("%s: register states at a tile reset are read only on the small build",
+                      what));
+      return;
+    end
+    if (rw_reset_count[t] != resets + 1) begin
+      error($sformatf("%s: tile %0d reset released its registers %0d times", what, t,
+                      rw_reset_count[t] - resets));
+    end
+    if (rw_reset_seen[t][state][reader]) begin
+      $display("%s: tile %0d reset met a %s register %s", what, t, rw_mode(reader), state.name());
+    end else begin
+      for (int s = 1; s < 8; s++) begin
+        for (int m = 0; m < 2; m++) begin
+          rw_next_state_e found = rw_next_state_e'(s);
+          if (rw_reset_seen[t][s][m]) begin
+            seen = {seen, $sformatf(" %s %s", rw_mode(m[0]), found.name())};
+          end
+        end
+      end
+      error($sformatf("%s: tile %0d reset found no %s register %s, but%s", what, t, rw_mode(reader),
+                      state.name(), seen == "" ? " only free ones" : seen));
+    end
+  endtask
+
   task automatic rw_reset_waiting(bit reader, bit policy, logic [LockAddrW-1:0] lock);
     string what = $sformatf("%s WAITING, policy %0d", rw_mode(reader), policy);
     bit poison = policy && !reader;
@@ -1044,7 +1119,7 @@
     end
     rw_launch(3, 0, lock, reader ? 1'b0 : 1'b1);
     wait_cycles(RwSettle);
-    rw_tile_reset(2);
+    rw_reset_in_state(2, RwNextWaiting, reader, what);
     lock_release(1, 0);
     if (reader) begin
       rw_expect_grant(4, 0, 1'b1, 1'b0, $sformatf("%s: reader behind the reset reader", what));
@@ -1078,7 +1153,7 @@
     rw_launch(2, 0, locks[4], reader);
     wait_cycles(RwSettle);
     if (rw_nacks[2] == nacks) error($sformatf("%s: not NACKed before the reset", what));
-    rw_tile_reset(2);
+    rw_reset_in_state(2, RwNextBackoff, reader, what);
     foreach (holders[i]) lock_release(holders[i], 0);
     wait_cycles(RwSettle);
     rw_acquire(7, 0, locks[4], 1'b0, 1'b0,
@@ -1100,7 +1175,7 @@
       rw_launch(3, 0, lock, 1'b1);
     end
     wait_cycles(RwSettle);
-    rw_tile_reset(2);
+    rw_reset_in_state(2, RwNextHeld, reader, what);
     if (reader) begin
       wait_cycles(RwSettle);
       rw_expect_pending(3, 0, $sformatf("%s: writer while a reader holds", what));
@@ -1132,7 +1207,7 @@
       if (successor) rw_launch(5, 0, lock, 1'b0);
     join
     wait_cycles(offset);
-    rw_tile_reset(15, 2);
+    rw_reset_in_state(15, RwNextReleasing, reader, what, 2);
     if (successor) begin
       rw_expect_grant(5, 0, 1'b0, 1'b0, $sformatf("%s: successor", what));
       lock_release(5, 0);
@@ -1152,9 +1227,9 @@
     wait_cycles(RwSettle);
     rw_launch(3, 0, lock, !reader);
     wait_cycles(RwSettle);
-    rw_tile_reset(2);
+    rw_reset_in_state(2, RwNextWaiting, reader, what);
     wait_cycles(20);
-    rw_tile_reset(2);
+    rw_reset_in_state(2, RwNextAbandoned, reader, what);
     lock_release(1, 0);
     rw_expect_grant(3, 0, !reader, poison, $sformatf("%s: waiter behind the reset tile", what));
     lock_release(3, 0);
@@ -1179,7 +1254,7 @@
       if (count) rw_launch(6, 0, lock, 1'b0);
     join
     wait_cycles(offset);
-    rw_tile_reset(12, 2);
+    rw_reset_in_state(12, RwNextActivating, 1'b0, what, 2);
     rw_expect_grant(13, 0, 1'b1, 1'b0, $sformatf("%s: reader", what));
     if (!count) begin
       wait_cycles(RwSettle);
@@ -1210,6 +1285,8 @@
         end
       end
       rw_reset_abandoned(reader, policy[0], find_lock(0, -1, index++, 40'h5C_0000));
+
+      // a reader never enters ACTIVATING
       if (!reader) begin
         foreach (offsets[i]) begin
           for (int unsigned count = 0; count < 2; count++) begin

@@ -159,6 +159,12 @@ module tb_qlock #(
     return {addr[LockAddrW-1:3], 3'b000};
   endfunction
 
+  // The message table gives GRANT only poison and handoff, and REL_DONE, NACK, ACTIVE_ACK and
+  // PURGE_DONE no payload at all, so their status field is an unused payload field and zero.
+  function automatic cmg_status_e answer_status(cmg_msg_e mtype);
+    return mtype == MsgErrRsp ? StUnsupported : StIdle;
+  endfunction
+
   function automatic expect_t new_expect(cmg_msg_e mtype, int dst_tile, logic [TagW-1:0] tag,
                                          int origin);
     expect_t item;
@@ -167,7 +173,7 @@ module tb_qlock #(
     item.tag = tag;
     item.poison = 1'b0;
     item.handoff = 1'b0;
-    item.status = StOk;
+    item.status = answer_status(mtype);
     item.succ_tile = 0;
     item.succ_next = 0;
     item.succ_shared = 1'b0;
@@ -513,7 +519,6 @@ module tb_qlock #(
       end
       MsgAmo, MsgWait, MsgRangeBegin, MsgBarrier: begin
         item = new_expect(MsgErrRsp, tile, flit.hdr.tag, tile);
-        item.status = StUnsupported;
         expect_local.push_back(item);
       end
       MsgPurge: expect_local.push_back(new_expect(MsgPurgeDone, tile, flit.hdr.tag, tile));
@@ -957,8 +962,10 @@ module tb_qlock #(
   longint        seen_waits;
   longint        seen_wait_sum;
   longint        seen_errs;
-  longint        worst_latency   [cmg_msg_e];
+  longint        worst_latency         [cmg_msg_e];
   bit            measure_latency;
+  longint        status_mismatches;
+  string         first_status_mismatch;
 
   task automatic note_latency(expect_t item);
     longint latency;
@@ -1074,8 +1081,8 @@ module tb_qlock #(
     end
     if (flit.hdr.mtype != item.mtype || flit.hdr.dst != node_of(
             item.dst_tile
-        ) || flit.hdr.tag != item.tag || payload.poison != item.poison || payload.handoff !=
-            item.handoff || (item.mtype == MsgErrRsp && payload.status != item.status)) begin
+        ) || flit.hdr.tag != item.tag || payload.poison != item.poison ||
+            payload.handoff != item.handoff) begin
       fail($sformatf(
            {
              "response mismatch: got %s dst %o tag %0d poison %0d handoff %0d status %s, ",
@@ -1094,7 +1101,21 @@ module tb_qlock #(
            item.handoff
            ));
     end
-    // status is left unchecked on lock answers, which release 1.0 does not send as zero
+    // A wrong status is counted and fails the test at its end, so that the run still reaches
+    // every other check.
+    if (payload.status != item.status) begin
+      if (status_mismatches == 0) begin
+        first_status_mismatch = $sformatf(
+            "%s to tile %0d at cycle %0d carried status %0d, expected %0d",
+            item.mtype.name(),
+            item.dst_tile,
+            cycle,
+            payload.status,
+            item.status
+        );
+      end
+      status_mismatches++;
+    end
     if (!local_answer && (payload.wake_one || payload.unused || payload.data != '0)) begin
       fail($sformatf(
            "%s to tile %0d carries nonzero unused payload bits", item.mtype.name(), item.dst_tile));
@@ -1368,6 +1389,12 @@ module tb_qlock #(
     end
     if (busy_registers() != 0 || retries.size() != 0) begin
       fail($sformatf("%0d NEXT registers still busy at the end", busy_registers()));
+    end
+    if (status_mismatches != 0) begin
+      fail(
+          $sformatf(
+          "%0d answers with a wrong status, the first: %s", status_mismatches, first_status_mismatch
+          ));
     end
     $display("- %0d requests, %0d acquires (%0d shared, %0d contended), %0d drain grants",
              req_count, model_acq, model_shared, model_contended, model_drain);
@@ -2325,6 +2352,7 @@ module tb_qlock #(
     err_ready_percent = 100;
     err_expect_limit = -1;
     measure_latency = 1'b0;
+    status_mismatches = 0;
     tiles_on = 1'b0;
     next_gap = 0;
     outbox_total = 0;

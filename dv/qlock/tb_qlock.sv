@@ -1303,6 +1303,26 @@ module tb_qlock #(
     repeat (margin) @(posedge clk);
   endtask
 
+  // like drain, but an answer still missing after the limit fails the test at once
+  task automatic drain_within(int limit, string what);
+    longint start;
+    start = cycle;
+    while (send_queue.size() > 0 || req_valid || expect_fwd.size() > 0 ||
+           expect_home.size() > 0 || expect_local.size() > 0 || expect_err.size() > 0) begin
+      if (cycle - start > limit) begin
+        fail($sformatf(
+             "%s: %0d answers and %0d forwards missing after %0d cycles",
+             what,
+             expect_home.size(),
+             expect_fwd.size(),
+             limit
+             ));
+      end
+      @(posedge clk);
+    end
+    drain(8);
+  endtask
+
   // set numbers of the tests wrap at a smaller table, and no address is handed out twice
   function automatic logic [LockAddrW-1:0] lock_in_set(int set);
     logic [LockAddrW-1:0] addr;
@@ -2163,6 +2183,46 @@ module tb_qlock #(
     end
   endtask
 
+  // An ACTIVE(open) from a register that is not the leader must leave the entry as it was. Legal
+  // traffic sends one only behind a closing writer, whose ACTIVE(k, W) then sets known_active
+  // anyway, so here it meets a kept poisoned entry and a lone writer, where a known_active set
+  // by mistake would make the next writer a drain writer instead of granting it.
+  task automatic test_rw_active_ignored();
+    logic [LockAddrW-1:0] kept;
+    logic [LockAddrW-1:0] held;
+    kept = lock_in_set(20);
+    held = lock_in_set(21);
+
+    // kept poisoned entry, then a writer that must be granted poisoned at once
+    acq(1, 0, kept, 1'b0);
+    rel(1, 0, kept, 1'b0, 1'b1);
+    drain(8);
+    active_open(2, 0, kept, 1'b0);
+    drain(8);
+    expect_model(kept, 0, 0, 0);
+    acq(3, 0, kept, 1'b0);
+    drain_within(40, "writer on a kept entry after an ignored ACTIVE(open)");
+    rel(3, 0, kept, 1'b0);
+    drain(8);
+
+    // lone writer, whose release must free the entry for the next writer's grant
+    acq(6, 1, held, 1'b0);
+    drain(8);
+    active_open(7, 1, held, 1'b1);
+    drain(8);
+    rel(6, 1, held, 1'b0);
+    drain(8);
+    if (locks.exists(held)) fail("the model kept the lone writer's entry");
+    acq(8, 1, held, 1'b0);
+    drain_within(40, "writer after a release that followed an ignored ACTIVE(open)");
+    rel(8, 1, held, 1'b0);
+    drain(8);
+
+    if (model_ignored != 2 || locks.exists(kept) || locks.exists(held)) begin
+      fail("the ignored ACTIVE sequence did not reach the planned states in the model");
+    end
+  endtask
+
   // groups of 62 and 63 readers, c from -62 to 64, and 31 closures at once
   task automatic test_rw_count_limits();
     logic [LockAddrW-1:0] a;
@@ -2397,6 +2457,7 @@ module tb_qlock #(
       "qlock_rw_same_set": test_rw_same_set();
       "qlock_rw_evict_idle": test_rw_evict_idle();
       "qlock_rw_rejoin_churn": test_rw_rejoin_churn();
+      "qlock_rw_active_ignored": test_rw_active_ignored();
       "qlock_rw_count_limits": test_rw_count_limits();
       "qlock_rw_random": test_rw_random();
       default: fail($sformatf("unknown test %s", test_name));

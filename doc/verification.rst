@@ -1070,7 +1070,10 @@ named T0, T1 and so on, and L is a lock on slice 0.
        shared before the ACTIVE arrives. T6 must be granted with poison 1. In
        a second pass T3 holds L poisoned and releases it with clear poison,
        and T6 must be granted with poison 0. The flood and T6's launch are
-       stepped until cov_home_rw_grant_open_group is hit.
+       stepped until each pass has a home grant into the group before its
+       ACTIVE. The ports show the same grant in either order, so the test
+       reads the decide stage of slice 0 inside the design, which also
+       holds in a build without coverage.
    * - W4
      - top_rw_drain_through_home
      - A group of three readers holds L with the writer T7 queued behind it.
@@ -1150,11 +1153,14 @@ The remaining directed tests run on the small build.
    * - top_rw_tile_reset_writer, top_rw_tile_reset_reader
      - Tile reset of a writer in WAITING, BACKOFF, HELD, RELEASING,
        ABANDONED and ACTIVATING, and of a reader in every state but
-       ACTIVATING, under both policies. States that last only a few cycles
-       are reached by stepping the reset cycle across them, and the cover
-       point of each state confirms it. The rest of the queue is granted
-       exactly once with the poison of the tile-reset table, and the reset
-       tile then completes eight LOCK_ACQ launches on free locks with OK.
+       ACTIVATING, under both policies. A reader never enters ACTIVATING.
+       States that last only a few cycles are reached by stepping the reset
+       cycle across them. At every reset the test reads the tile's NEXT
+       registers inside the design in the cycle that releases them, and it
+       fails unless one of them is in the intended state and mode. The rest
+       of the queue is granted exactly once with the poison of the
+       tile-reset table, and the reset tile then completes eight LOCK_ACQ
+       launches on free locks with OK.
    * - top_rw_nack_both_modes
      - Four locks of one set are held, two by reader groups whose TAIL has
        released. ACQs of a fifth lock in each mode are NACKed and retried
@@ -1249,7 +1255,12 @@ every tile, the most that DUP_LOCK allows.
    * - qlock_rw_rules
      - Every home rule directed, on an absent, an idle and a present entry
        where the rule allows it, with each answer's kind, destination, tag,
-       poison and handoff bit checked, and the 4-cycle answer of every rule.
+       poison, handoff bit and status checked, and the 4-cycle answer of
+       every rule. The bench checks the status of every answer in every
+       qlock test, and a lock answer or PURGE_DONE must carry 0 there,
+       because the messages table gives it no status field. The home sends
+       OK, so every qlock test fails at its end on the status alone and is
+       listed in the known issues.
    * - qlock_rw_two_outputs
      - Rule 2 with a reader at TAIL (GRANT and link-only FWD) and rule 4
        closing a group with a reader at TAIL (FWD and COUNT), back to back with
@@ -1301,6 +1312,15 @@ every tile, the most that DUP_LOCK allows.
        new group's size at 1, and its ACQ must raise that size to 2. The
        ACTIVE(open), which must be ignored, and the ACTIVE(k, W1) are then
        sent, and W1 must be granted with the closure count back at 0.
+   * - qlock_rw_active_ignored
+     - An ACTIVE(open) from a register that is not the leader, first on a
+       kept poisoned entry and then while a writer holds alone. It must get
+       no answer and leave known_active clear, so a writer's ACQ on the kept
+       entry must be granted with poison 1 within 40 cycles, and after the
+       lone writer's REL_DONE the entry must be freed and the next writer
+       granted within 40 cycles. In legal traffic such an ACTIVE(open)
+       follows a closing writer, whose ACTIVE(k, W) then sets known_active
+       anyway and would hide the fault.
    * - qlock_rw_random, qlock_large_rw_random, qlock_reduced_rw_random
      - Random requests in both modes from tiles that the bench keeps legal,
        on a few sets, with backpressure on both queues.

@@ -146,21 +146,22 @@ code      message        class  from, to    tag              payload
                                                              succ_mode, link_only
 17        COUNT          fwd    home, tile  leader index     group size, drain writer tile and
                                                              NEXT index
-20        GRANT          rsp    any, tile   NEXT index       poison, handoff
-21        REL_DONE       rsp    home, tile  NEXT index       none
-22        NACK           rsp    home, tile  NEXT index       none
+20        GRANT          rsp    any, tile   NEXT index       status OK, poison, handoff
+21        REL_DONE       rsp    home, tile  NEXT index       status OK
+22        NACK           rsp    home, tile  NEXT index       status OK
 23        AMO_RSP        rsp    home, tile  gen, window      status, old value
 24        WAIT_RSP       rsp    home, tile  gen, window      status
 25        RANGE_RSP      rsp    home, tile  gen, window      status
 26        BARRIER_RSP    rsp    home, tile  gen, window      status
-27        PURGE_DONE     rsp    home, tile  none             none
+27        PURGE_DONE     rsp    home, tile  none             status OK
 28        ERR_RSP        rsp    home, tile  gen, window      status
-29        ACTIVE_ACK     rsp    home, tile  NEXT index       none
+29        ACTIVE_ACK     rsp    home, tile  NEXT index       status OK
 ========  =============  =====  ==========  ===============  =================================
 
 A GRANT from the home has handoff 0 and one from a predecessor tile has
 handoff 1. The home's grant of a drain writer (rule 7 below) also has
-handoff 1, so that the writer reports its wait with STAT. The window tag is
+handoff 1, so that the writer reports its wait with STAT. Lock answers and
+PURGE_DONE carry status OK, which no tile reads. The window tag is
 {generation, window}, and the generation changes at every tile reset so
 that answers to operations from before the reset are recognized and
 dropped.

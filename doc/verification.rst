@@ -1279,10 +1279,8 @@ every tile, the most that DUP_LOCK allows.
        where the rule allows it, with each answer's kind, destination, tag,
        poison, handoff bit and status checked, and the 4-cycle answer of
        every rule. The bench checks the status of every answer in every
-       qlock test, and a lock answer or PURGE_DONE must carry 0 there,
-       because the messages table gives it no status field. The home sends
-       OK, so every qlock test fails at its end on the status alone and is
-       listed in the known issues.
+       qlock test, and a lock answer or PURGE_DONE must carry OK, as the
+       messages table gives it.
    * - qlock_rw_two_outputs
      - Rule 2 with a reader at TAIL (GRANT and link-only FWD) and rule 4
        closing a group with a reader at TAIL (FWD and COUNT), back to back with

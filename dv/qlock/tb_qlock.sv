@@ -162,7 +162,7 @@ module tb_qlock #(
   // The message table gives GRANT only poison and handoff, and REL_DONE, NACK, ACTIVE_ACK and
   // PURGE_DONE no payload at all, so their status field is an unused payload field and zero.
   function automatic cmg_status_e answer_status(cmg_msg_e mtype);
-    return mtype == MsgErrRsp ? StUnsupported : StIdle;
+    return mtype == MsgErrRsp ? StUnsupported : StOk;
   endfunction
 
   function automatic expect_t new_expect(cmg_msg_e mtype, int dst_tile, logic [TagW-1:0] tag,

@@ -1,3 +1,4 @@
++define+CMG_COVER
 dv/coverage/cmg_cover_next.sv
 dv/coverage/cmg_cover_qlock_home.sv
 dv/coverage/cmg_cover_window.sv

@@ -22,13 +22,15 @@
     u_model.check_drained();
   endtask
 
-  // home decisions of slice 0 and GRANT arrivals per tile, seen where the cover points and
-  // the NACK count of the directed tests take them
+  // Home decisions of slice 0 are named by the home's cover module, so on a build without
+  // coverage these tests fail at their first wait for a rule. GRANT arrivals per tile are
+  // seen where the NACK count of the directed tests takes them.
   longint unsigned murphi_rw_cycles[$];
   string murphi_rw_rules[$];
   int unsigned murphi_rw_sources[$];
   int unsigned murphi_rw_grants[NumTiles] = '{default: 0};
   if (!Large && !Reduced) begin : g_murphi_rw
+`ifdef CMG_COVER
     always @(posedge clk) begin
       if (rst_n && g_small.u_dut.u_top.gen_node[RwHomeNode].gen_slice.u_slice.u_qlock_home
               .u_cov_qlock_home.decide) begin
@@ -39,6 +41,7 @@
                                              .u_slice.u_qlock_home.u_cov_qlock_home.op.src));
       end
     end
+`endif
     for (genvar t = 0; t < NumTiles; t++) begin : g_tile
       always @(posedge clk) begin
         if (rst_n && g_small.u_dut.u_top.gen_node[t].agent_rsp_in_valid &&
@@ -67,6 +70,10 @@
 
   task automatic murphi_rw_wait_rule(string want, int unsigned source, int from, string what,
                                      output int index);
+`ifndef CMG_COVER
+    error($sformatf("%s: the home's rule names come from its cover module, which this build lacks",
+                    what));
+`endif
     index = murphi_rw_find(want, source, from);
     for (int unsigned i = 0; i < 4000 && index < 0; i++) begin
       @(posedge clk);

@@ -176,67 +176,70 @@ limits are the interface specification's.
 | planted faults | 30 drawn across the units, then rows drawn from the lines each feature changed, survivors proved or at most two waived | 36 rows: 32 killed, 3 proved equivalent (M18 and M12 by eqy, M07 by a SymbiYosys miter from reset), 1 waived (M29). Rows M31 to M39 were drawn from the lines changed for shared and exclusive locks and are all killed. M14 to M16 left the table with their lines | make mutants, dv/csr/m18_eqy.sh, dv/formal/mutants/m07_equiv.sh, dv/formal/mutants/m12_eqy.sh |
 | CI run, `.ci/run` on a clean clone with an empty HOME | aim at half an hour, and at most 150 minutes of CPU so that a 2-core machine ends inside the 120-minute limit | 1,287 s (21 minutes) wall and 6,574 s (109 minutes) of CPU on 8 cores, every check passing (332 tests, 15 formal runs, coverage, 32 mutants killed and 3 proved, M29 waived). CPU by step: builds 3,511 s (top_large 1,569 s), tests 1,068 s, mutants 999 s, elab 423 s, formal 326 s, lint 244 s. A layout shared the machine throughout | .ci/run |
 
-The synthesis and layout tables below were measured on release 1.0's RTL.
 Shared and exclusive queue locks changed cmg_qlock_home (a 96-bit way, so 12
 macros instead of 8, and a decide stage of its own), the tile agent's NEXT
-registers and window, and cmg_csr, and none of these was synthesized or laid
-out again (see the known issues).
+registers and window, cmg_csr, the slice's dispatch and event register, and
+the package's forward payload (16 to 24 bits), which every NI, router and
+slice merge carries. Each table below says which RTL its rows come from.
 
 Synthesis at the slow corner, 2,350 ps clock, from `syn/run_synth.sh <unit>`
 (ASAP7, Yosys without ABC optimization, small modules flattened into their
 parents, ideal clock, before placement), each unit with its small-build
-parameters unless the preset is named. Every figure except cmg_noc_router's
-was measured before the SDC's clock period was given the name that the
-flow's mapping reads, so ABC mapped those netlists without a clock target.
-The slacks are OpenSTA's on those netlists.
+parameters unless the preset is named. The rows of cmg_tile_agent,
+cmg_qlock_home, cmg_csr, cmg_agent_next, cmg_slice_dispatch and
+cmg_slice_events were run on the RTL of release 1.1 and give the cell count
+after the floorplan step. The other rows are release 1.0's, and every figure
+of those except cmg_noc_router's was measured before the SDC's clock period
+was given the name that the flow's mapping reads, so ABC mapped those
+netlists without a clock target. The slacks are OpenSTA's on those netlists.
 
 | unit | preset | cells | worst setup slack | note |
 |---|---|---|---|---|
 | cmg_range_home | small | 257,715 | +366.9 ps | reg2reg +662.0 ps |
 | cmg_range_home | reduced | 37,840 | +438.4 ps | 2 domain banks, split by stage. The split keeps the stage modules apart in synthesis, and before it the unit was 33,935 cells at +339.4 ps |
-| cmg_tile_agent | small | 50,067 (54,394 after floorplan) | +241.1 ps | in2out from tile_clear_i, reg2reg +645 ps |
+| cmg_tile_agent | small | 58,099 | +183.1 ps | from tile_clear_i into the NEXT registers, reg2reg +725.4 ps |
 | cmg_agent_core | small | 46,531 | not timed | synthesis only, the floorplan step was stopped. cmg_agent_window alone is 27,103 |
-| cmg_noc_router | small | 41,318 | +1,018 ps | earlier run, RTL unchanged since |
+| cmg_noc_router | small | 41,318 | +1,018 ps | release 1.0, before the forward payload grew |
 | cmg_waiter | small | 122,402 | not timed | synthesis only, the floorplan step was stopped |
 | cmg_waiter | reduced | 26,435 | +900.1 ps | from wait_op_valid_i to the room flag, reg2reg +1,424.4 ps |
 | cmg_amo_unit | small | 14,965 and 18 macros | +424.6 ps | in2out from wait_room_i to req_ready_o, and hold -5.2 ps on the same path, left to hold repair |
 | cmg_amo_unit | reduced | 25,067 and 2 macros | +401.4 ps | check rows in flops, reg2reg +1,217.5 ps |
 | cmg_barrier | small | 20,416 and 2 macros | +648.4 ps | from the decide stage through the tag-row hold to req_ready_o, 68,094 cells before the tag RAM |
 | cmg_barrier | large | 44,752 and 8 macros | +537.4 ps | the same path |
-| cmg_qlock_home | small | 8,231 and 8 macros | +967.9 ps | from the forward queue to fwd_o, reg2reg +1,247.8 ps |
-| cmg_qlock_home | reduced | 15,806 | +912.0 ps | table in flops, from req_i through the set hash into the table read register, reg2reg +1,358.6 ps |
-| cmg_csr | small | 10,012 | +218 ps | reg2reg +1,477 ps |
+| cmg_qlock_home | small | 17,081 and 12 macros | +174.8 ps | in2out from req_i to req_ready_o, reg2reg +781.3 ps from the decide stage's bypass select into the response queue |
+| cmg_qlock_home | reduced | 32,545 | +283.1 ps | table in flops, in2out from req_i to req_ready_o, reg2reg +981.4 ps |
+| cmg_csr | small | 10,819 | +221.2 ps | in2out from the APB request to log_pop_o, reg2reg +1,410.6 ps |
 | cmg_recovery_log | small | 9,699 | +988 ps | |
-| cmg_agent_next | small | 9,119 | +109.1 ps | in2out from rel_index_i, +0.03 ps before the home and successor nodes were found per register |
-| cmg_slice_dispatch | small | 10,465 | +243.8 ps | in2out from the request type to req_ready_o, reg2reg +1,827.4 ps |
-| cmg_slice_events | small | 420 | +1,320.9 ps | from the event register to event_o |
+| cmg_agent_next | small | 10,748 | +109.2 ps | in2out from rel_index_i to launch_req_o, reg2reg +1,537.9 ps |
+| cmg_slice_dispatch | small | 10,524 | +173.4 ps | in2out from the request type to req_ready_o, reg2reg +1,818.6 ps |
+| cmg_slice_events | small | 428 | +1,320.9 ps | from the event register to event_o |
 
 `make synth SYNTH_TOP=cmg_tile_agent` keeps every submodule as its own
-module and times the whole netlist. It gives 50,433 cells and +294.7 ps, with
-the worst path from tile_clear_i into the NEXT registers.
+module and times the whole netlist. On release 1.0 it gave 50,433 cells and
++294.7 ps, with the worst path from tile_clear_i into the NEXT registers.
 
 `make synth` runs with `SYNTH_ARGS=-noabc` and the flow's one-pass ABC area
 script, with 2 jobs (`SYNTH_JOBS`). Both builds were synthesized on the RTL
-of this release, and every job has positive setup slack at the slow corner.
+of release 1.1, and every job has positive setup slack at the slow corner.
 
 | module | cmg_small cells | slack | cmg_large cells | slack |
 |---|---|---|---|---|
-| top glue | 59,220 | +1,233.8 ps | 235,492 | +1,244.0 ps |
-| cmg_tile_agent | 16 x 49,289 | +285.1 ps | 64 x 49,928 | +285.2 ps |
-| cmg_noc_router | 16 x 40,645 | +995.2 ps | 64 x 40,645 | +995.2 ps |
-| cmg_range_home | 2 x 290,000 | +388.4 ps | 8 x 289,997 | +388.4 ps |
-| cmg_waiter | 2 x 142,510 | +990.1 ps | 8 x 142,949 | +959.4 ps |
-| cmg_barrier | 2 x 21,013 | +663.7 ps | 8 x 49,292 | +563.4 ps |
-| cmg_amo_unit | 2 x 15,593 | +442.9 ps | 8 x 15,611 | +442.9 ps |
-| cmg_qlock_home | 2 x 11,146 | +954.3 ps | 8 x 11,280 | +954.3 ps |
+| top glue | 59,540 | +1,233.8 ps | 236,772 | +1,244.0 ps |
+| cmg_tile_agent | 16 x 49,990 | +208.1 ps | 64 x 50,610 | +244.9 ps |
+| cmg_noc_router | 16 x 42,480 | +962.5 ps | 64 x 42,480 | +962.5 ps |
+| cmg_range_home | 2 x 290,002 | +388.4 ps | 8 x 289,999 | +388.4 ps |
+| cmg_waiter | 2 x 142,153 | +994.0 ps | 8 x 143,170 | +977.9 ps |
+| cmg_barrier | 2 x 21,015 | +663.7 ps | 8 x 49,369 | +580.2 ps |
+| cmg_amo_unit | 2 x 15,605 | +442.9 ps | 8 x 15,613 | +442.9 ps |
+| cmg_qlock_home | 2 x 18,098 | +146.0 ps | 8 x 18,132 | +150.8 ps |
 | cmg_recovery_log | 10,385 | +964.2 ps | 26,432 | +764.5 ps |
-| cmg_csr | 10,316 | +214.7 ps | 38,203 | +233.7 ps |
-| whole build | 2,479,345 | +214.7 ps | 10,169,661 | +233.7 ps |
-| wall time | 23 min 23 s | | 24 min 9 s | |
+| cmg_csr | 11,613 | +253.4 ps | 42,205 | +260.5 ps |
+| whole build | 2,534,760 | +146.0 ps | 10,393,263 | +150.8 ps |
+| wall time | 5 min 42 s | | 9 min 53 s | |
 
-Both runs shared an 8-core machine with two layouts, so their wall times
-are longer than on an idle machine (11 min 14 s for cmg_small in an earlier
-run). Each used at most 1.0 GB in one process.
+The worst path of both builds is in2out in cmg_qlock_home, from req_i
+through the set check to req_ready_o. Both runs shared an 8-core machine
+with a layout and test builds.
 
 Layouts by `make pnr`, read by `syn/orfs/pnr_report.py` (slack in ps). A
 unit passes with every net routed, no router DRC violation, no negative slack

@@ -238,7 +238,7 @@ of release 1.1, and every job has positive setup slack at the slow corner.
 | wall time | 5 min 42 s | | 9 min 53 s | |
 
 The worst path of both builds is in2out in cmg_qlock_home, from req_i
-through the set check to req_ready_o. Both runs shared an 8-core machine
+to req_ready_o. Both runs shared an 8-core machine
 with a layout and test builds.
 
 Layouts by `make pnr`, read by `syn/orfs/pnr_report.py` (slack in ps). A
@@ -331,16 +331,17 @@ at node 10, cmg_csr and cmg_recovery_log) run as the RTL elaborated by Yosys
 counts the messages at tile 9's agent ports, at the slice's request, forward
 and response ports and at node 9's router, so each phase is known to pass
 through the gate-level tile and slice, and the range and wait phases through
-the gate-level range home, AMO unit and waiter. On the netlists of a `make
-synth SYNTH_TOP=cmg_small` run of this release (669,987 ASAP7 cells in gates,
-+214.7 ps) it passed after 770 cycles, with every control output known after
-reset, in 13 min wall on a machine shared with two layouts and a CI run
-(compile 5 min 46 s at 8.3 GB, run 6 min 22 s at 3.0 GB). Running the bench
+the gate-level range home, AMO unit and waiter. On the netlists of the
+`make synth SYNTH_TOP=cmg_small` run of release 1.1 above (681,285 ASAP7
+cells in gates) it passed after 770 cycles, with every control output known
+after reset, in 6 min 38 s wall beside a layout (compile 2 min 19 s at
+8.6 GB, run 3 min 58 s at 3.1 GB). Running the bench
 on a netlist first showed that it drove tile 15 - t where it meant tile t,
 because a netlist flattens each unpacked port array with element 0 in the
 highest bits, and the bench now follows that order.
 `make gate GATE_MODE=units` takes each unit's netlist from X through reset,
-and every control output is known afterwards.
+and on the same netlists every control output of all nine units is known
+afterwards.
 
 ## Known issues
 

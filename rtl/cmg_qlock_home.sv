@@ -456,6 +456,13 @@ module cmg_qlock_home #(
       fwd_held <= ClaimW'(FwdDepth) && rsp_held <= ClaimW'(RspDepth))
   else $error("output slots held beyond the queue depth");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!fwd_room_one_q || fwd_held <= ClaimW'(FwdDepth - 1)) &&
+      (!fwd_room_two_q || fwd_held <= ClaimW'(FwdDepth - 2)) &&
+      (!rsp_room_one_q || rsp_held <= ClaimW'(RspDepth - 1)) &&
+      (!rsp_room_two_q || rsp_held <= ClaimW'(RspDepth - 2)))
+  else $error("room flag set without the room it claims");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> fits)
   else $error("request accepted without room for its answers");
 

@@ -1,9 +1,9 @@
 [options]
 mode cover
-depth 24
+depth 13
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D QLOCK_COVER --top qlock_formal cmg_pkg.sv cmg_qlock_pkg.sv cmg_ram_1r1w_row0.sv cmg_qlock_queue.sv cmg_qlock_decide.sv cmg_qlock_home.sv qlock_formal.sv

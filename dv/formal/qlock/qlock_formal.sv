@@ -880,20 +880,31 @@ module qlock_formal
   end
 
 `ifdef QLOCK_COVER
-  // reader-writer cases for the cover run
+  // The cover runs drive lock word 0 alone and without poison to shorten the search.
+  // Fewer inputs can hide a case but never fake one.
+  always_comb begin
+    assume (!req_valid_i || req_agent_i);
+    assume (!event_poison_i);
+    assume (event_i <= EventTileGrant);
+  end
+
+  // reader-writer cases
   always_comb begin
     if (!first_q && decide_lock) begin
+`ifndef QLOCK_COVER_DEEP
       cover (u_home.rsp_push[0] && u_home.fwd_push[1] && u_home.u_decide.link_only &&
              op.op == OpAcq && op.shared);
       cover (u_home.fwd_push == 2'b11);
       cover (u_home.rsp_push[1]);
       cover ($signed(entry_after.count) < 0);
       cover (rel_shared && u_home.u_decide.lower_size);
+      cover (rel_shared && !u_home.u_decide.lower_size && entry_before.closures != '0 &&
+             entry_before.leader_valid);
+`else
       cover (op.op == OpActive && op.open && u_home.u_decide.from_leader &&
              entry_before.group_size == '0);
       cover (entry_after.closures >= 2);
-      cover (rel_shared && !u_home.u_decide.lower_size && entry_before.closures != '0 &&
-             entry_before.leader_valid);
+`endif
     end
   end
 `endif

@@ -402,7 +402,14 @@ stand-in stores row 0 alone and asserts that every read addresses row 0.
        drain writer. c, the group size and the closure count equal the
        harness's own counts of its groups, and only an idle way is evicted.
        The decide stage sees the set as the operations ahead left it.
-     - bounded, 9
+     - bounded, 11
+   * - qlock_home_cover
+     - as for qlock_home, with requests on lock word 0 alone and no poison
+     - Rule 2 with a reader at TAIL (step 5), rule 4 closing a group with a
+       reader at TAIL (step 6), a drain grant (step 9), c below zero, a REL(R)
+       that lowers the group size and a REL(R) that lowers c while a closure
+       is counted and a leader is recorded (step 12).
+     - cover, 13
    * - amo_unit
      - cmg_amo_unit, AMOs on sync word 0 with operands sign-extended from 8
        bits
@@ -1375,23 +1382,37 @@ qlock_home's 6 and is raised only if the induction does not close.
 
 The existing property that a REL never produces a GRANT or a FWD becomes two:
 a writer's REL produces neither, and a reader's REL or an ACTIVE produces at
-most a GRANT to the recorded drain writer. A cover run, qlock_home_cover,
-reaches rule 2 with a reader at TAIL, rule 4 closing a group with a reader at
+most a GRANT to the recorded drain writer. Two cover runs, described below,
+reach rule 2 with a reader at TAIL, rule 4 closing a group with a reader at
 TAIL, a drain grant, c below zero, a REL(R) that lowers the group size, an
 ACTIVE(open) taken with a group size of 0, two closures counted at once and
 a REL(R) that lowers c while a closure is counted and a leader is
 recorded.
 
-The harness that was built drives four tiles that follow the NEXT register
-rules on one lock word, and free requests on three more words of the set.
-The k-induction at depth 6 did not close on it, so make formal runs the
-qlock_home proof as a bounded check of 9 steps from reset (steps 0 to 8),
-which passes in about 100 seconds of CPU. Closing the induction needs
-invariants that tie the four tiles to the table and to the messages queued
-at the home, and these are not written. The same properties run as
-concurrent SVA in every bench that holds the home. The cover run
-(``dv/formal/qlock/qlock_cover.sby``) reached 3 of its 8 covers by step 9
-and no more in about 20 minutes at step 11, so it is not in make formal.
+The harness drives four tiles that follow the NEXT register rules on one lock
+word, and free requests on three more words of the set. make formal checks
+the qlock_home proof to 11 steps from reset (steps 0 to 10) with the bitwuzla
+solver, which took 144 seconds of CPU. It is bounded because k-induction does
+not close on this harness. The induction step starts from any state that
+meets the assertions, and closing it needs invariants that relate every
+tile's state and successor to the requests in its outbox and in the home's
+pipeline, to the FWD, COUNT and GRANT messages in the output queues, and to
+the entry's TAIL, c, known-active flag, drain writer, leader and closure
+count. They must also fix the order of the queue, because a state in which
+two tiles each record the other as their successor meets every local rule,
+and they must place each writer relative to the closures not yet answered.
+These invariants are not part of the harness. The same properties run as
+concurrent SVA in every bench that holds the home, and the home's own
+assertions check that each room flag of its output queues is set only while
+the slots held leave that room.
+
+The cover runs drive lock word 0 alone and without poison, which can hide a
+case but cannot fake one. qlock_home_cover reaches its six cases by step 12
+in 115 seconds of CPU and is part of make formal. The two deepest cases, an
+ACTIVE(open) taken with a group size of 0 (step 13) and two closures counted
+at once (step 15), are in ``dv/formal/qlock/qlock_cover_deep.sby``. It
+reaches both in 577 seconds of CPU, too long for make formal, and is run by
+hand.
 
 New cover points
 ----------------

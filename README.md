@@ -252,7 +252,7 @@ no logic cell in its 2 um halo.
 | cmg_noc_ni with a slice | whole, HasSlice=1 | 5,482 | 689.8 | +45.9 | +11.0 | +267.7 | +11.8 | 0 | 0 | met |
 | cmg_csr | whole | 10,414 | 1,377.9 | +87.8 | +9.0 | +296.1 | +10.9 | 0 | 0 | met |
 | cmg_recovery_log | whole | 10,920 | 1,591.8 | +638.5 | +22.1 | +1,007.2 | +10.6 | 0 | 0 | met |
-| cmg_qlock_home | whole, 8 macros | 7,888 | 3,302.1 | +532.8 | +28.5 | +1,116.8 | +16.4 | 0 | 0 | met |
+| cmg_qlock_home | whole, 12 macros | 16,545 | 5,636.6 | +89.7 | +5.7 | +310.6 | +6.0 | 0 | 0 | met |
 | cmg_slice_dispatch | whole | 10,771 | 1,596.3 | +128.6 | +36.1 | +315.2 | +19.5 | 0 | 0 | met |
 | cmg_slice_events | whole, 30% utilization | 1,068 | 108.9 | +1,223.3 | +24.1 | +1,318.2 | +20.4 | 0 | 0 | met |
 | cmg_slice_errors | whole | 1,805 | 257.1 | +254.8 | +20.0 | +370.1 | +17.2 | 0 | 0 | met |
@@ -260,7 +260,7 @@ no logic cell in its 2 um halo.
 | cmg_slice_merge | whole | 35 | 3.7 | +275.5 | +6.8 | +379.9 | +11.2 | 0 | 0 | met |
 | cmg_noc_router | whole | 41,062 | 6,069.7 | +572.0 | +31.5 | +1,030.8 | +19.6 | 0 | 0 | met |
 | cmg_barrier | whole, 2 macros | 19,584 | 2,997.2 | +170.8 | +10.5 | +827.6 | +6.9 | 0 | 0 | met |
-| cmg_tile_agent | whole | 50,300 | 6,502.5 | +110.5 | +4.1 | +290.7 | +6.9 | 0 | 0 | met |
+| cmg_tile_agent | whole | 52,927 | 6,785.4 | +10.9 | +13.4 | +302.8 | +16.3 | 0 | 0 | met |
 | cmg_amo_unit | whole, 18 macros | 15,252 | 6,953.8 | +354.6 | +8.0 | +412.9 | +7.3 | 0 | 0 | met |
 | cmg_waiter | whole, CmgCfgReduced | 25,053 | 3,488.9 | +812.9 | +16.8 | +1,139.0 | +14.5 | 0 | 0 | met |
 | cmg_range_home | whole, CmgCfgReduced | 36,161 | 5,000.3 | +353.4 | +20.1 | +928.6 | +14.6 | 0 | 0 | met |
@@ -278,17 +278,26 @@ dispatch queues and event register are modules of their own, so cmg_slice
 holds only instances. The rows of cmg_noc_ni come from runs before the report
 checked macros.
 
-The rows of cmg_tile_agent and cmg_range_home come from this release's runs,
-started side by side with `PNR_ROUTE_LOCK` so that their detailed routes ran
-one after the other. The range home's detailed route took 93 minutes at
-12.0 GB with the default 3 threads, and the tile agent's 47 minutes at
-16.5 GB with 8 threads (`NUM_CORES=8`). The units laid out before them were
-run on earlier RTL. Since the landing at 875df51, whose README gave those
-rows, their RTL changed only in the names of widths and fields and in the
-place of assertions, and Yosys proved each of them equivalent between that
-RTL and this release's (read_slang, proc, flatten, then equiv_make,
-equiv_simple and equiv_induct, with the macro as a black box). The AMO unit
-and the waiter were laid out on this release's RTL.
+The rows of cmg_qlock_home and cmg_tile_agent come from runs on release
+1.1's RTL, one after the other on an otherwise lightly loaded machine with 8
+threads (`NUM_CORES=8`). The home took 18 minutes (its detailed route 11
+minutes at 9.5 GB), and the tile agent 72 minutes (its detailed route 40
+minutes at 18.3 GB). The worst setup path of the home runs from the decide
+stage's bypass select into the response queue, and that of the tile agent
+from tile_clear_i through the launch into the NEXT registers, as in
+synthesis.
+
+The rows of cmg_range_home, cmg_amo_unit, cmg_waiter, cmg_barrier and
+cmg_recovery_log come from release 1.0's runs. Their source files did not
+change for release 1.1, and the package change that reaches them is the two
+new event bits, which they drive to zero. The range home's detailed route
+took 93 minutes at 12.0 GB with the default 3 threads. The units laid out
+before release 1.0's tile agent were run on earlier RTL. Since the landing
+at 875df51, whose README gave those rows, their RTL changed only in the
+names of widths and fields and in the place of assertions, and Yosys proved
+each of them equivalent between that RTL and release 1.0's (read_slang, proc,
+flatten, then equiv_make, equiv_simple and equiv_induct, with the macro as a
+black box).
 
 Of the small build's cells, 492 (211 of them flops, 95.8 um2) are in no
 layout row, and all are in cmg_top: the subsystem reset synchronizer, a

@@ -370,8 +370,7 @@ failing CI.
 | model_read_racing_writes | model weakness | with two writes to one window open at once, the reference model ends the race of an ARG0, ARG1 or STATUS read at the first B, so a read between the two B responses that shows the older value fails. No test presents such writes. Found by reading the model |
 | interrupt status bit 1 | behaviour to note | the error bit is set in every cycle the error log is non-empty, so writing 1 clears it only once the log is empty |
 | v1.1 layouts and synthesis | not finished | `make pnr PNR_UNIT=cmg_qlock_home` on this RTL maps the home to 15,901 cells and 12 macros and meets setup after global route with +78.8 ps, on the path from the bypass select of the decide stage into the response queue (release 1.0: 7,888 cells, +532.8 ps after routing). Its detailed route was ended twice by the out-of-memory killer while test builds shared the machine, and a third run from the global-route result had not finished at landing. The tile agent was not laid out on this RTL, and `make synth` of both builds was not rerun |
-| qlock_home proof | bounded | the proof of both modes does not close by k-induction at depth 6, so make formal checks it to 9 steps from reset. Closing it needs invariants that tie the harness's four tiles to the table and the home's queued messages. Its cover run reached 3 of 8 covers and is not in make formal |
-| Murphi trace replays | not written | the verification plan names one top-level replay per counterexample of the message model's four reader-writer faults (top_murphi_rw_*). The traces and their tests are not written. W1, W3 and W4 have directed tests of their own |
+| qlock_home proof | bounded | the proof of both modes does not close by k-induction, so make formal checks it to 11 steps from reset (bitwuzla). The counterexamples to induction that remain are about queue order, a writer placed against closures whose ACTIVE(k, W) the home has not yet taken, and closing them needs ranks for groups and closing writers in the harness. Two of the eight cover points (an ACTIVE(open) with group size 0, and two closures pending at once) are first reached at steps 13 and 15, beyond the proof's depth, and their cover run (`dv/formal/qlock/qlock_cover_deep.sby`, 652 s) is not in make formal. The other six are in make formal as qlock_home_cover |
 | csr mutant row | not drawn | the lines of cmg_csr changed for the two counters are case items and strobe assignments that no operator of the draw list alters, so the planned csr row has no line |
 
 Weaknesses found by reading or by the benches, not yet covered:
@@ -416,20 +415,23 @@ Weaknesses found by reading or by the benches, not yet covered:
   front end's stream operation and group-full registers.
 - cmg_recovery_log keeps a drop-on-full FIFO of its own instead of cmg_fifo
   (with its own assertions).
-- top_rw_poison_late_active steps its flood until the home grants into a
-  group before its ACTIVE, which it reads from the decide signals in the
-  home's cover module, so a top-level build with `COVERAGE=0` does not
-  compile.
-- The reader-writer tile-reset tests do not check at run time that each
-  reset met its intended register state. The cover points of
-  `cg_next_rw_reset` confirm it after the run, and ABANDONED has no bin there.
+- The four Murphi trace replays (top_murphi_rw_*) find the home's decisions
+  by the rule names of its cover module, so on a top-level build with
+  `COVERAGE=0` they fail at their first wait for a rule. They and
+  top_rw_poison_late_active and the reader-writer tile-reset tests read
+  signals inside the small build's home and NEXT registers, so they run on
+  the small build only.
+- top_murphi_rw_reader_grants_writer never resets the first writer before
+  the closing writer's ACQ reaches the home, so the order in which the ACTIVE
+  arrives first is not exercised there, and in the three replays with a
+  reset the first writer is reset while holding, where the traces reset it
+  while it still waits for its grant, which the ports cannot force.
 - The reference model accepts any ErrPoisonEvicted record for a lock once
   it could have been evicted, and in random traffic it checks group order and
   the lower bounds of DRAIN_GRANT and WAIT_SUM only on locks whose queue
   order is certain. Elsewhere it checks a writer alone, one reader group at a
   time and poison. It has no check that a gated window is woken at its
   grant, so a lost wake shows only as the test's cycle watchdog.
-- The queue-lock bench leaves the status field of lock answers unchecked,
-  and an ignored ACTIVE(open) that wrongly set known_active would pass it,
-  because legal traffic follows it with an ACTIVE(k, W) that sets the same
-  state. Both were found by planting faults in the bench's model.
+- qlock_rw_active_ignored shows an ignored ACTIVE(open) only by sending a
+  stray one that the home must ignore, because in legal traffic the ACTIVE(k,
+  W) that follows sets the same state.

@@ -9,8 +9,10 @@ the work. The subsystem provides FIFO queue locks with shared and exclusive
 modes, address-range locks, far atomic operations on a dedicated sync memory,
 wait-on-address and barriers. A core that blocks on an operation can have its
 clock stopped by the tile's clock controller, and the subsystem wakes it when
-the operation completes. An APB4 port holds the configuration, the error log
-and the counters. The internal structure is described in the Camiguin-SYNC
+the operation completes. Each home slice also has an AMBA CHI completer port
+through which agents on the chip's coherent interconnect reach the slice's
+sync memory. An APB4 port holds the configuration, the error log and the
+counters. The internal structure is described in the Camiguin-SYNC
 microarchitecture manual.
 
 Builds and placement
@@ -117,7 +119,8 @@ Top-level ports
 ===============
 
 The top module is ``cmg_top``, with the configuration struct as its parameter
-and the AXI and APB request and response structs as type parameters. The
+and the AXI and APB request and response structs and the three CHI flit
+structs as type parameters. The
 wrappers ``cmg_small`` and ``cmg_large`` bind the two presets and have the
 same ports.
 
@@ -135,7 +138,11 @@ wake_o       out  tiles          wake level to the tile's controller
 irq_o        out  tiles          interrupt level to the tile's core
 apb_req_i    in   apb_req_t      APB4 request, 12-bit address, 32-bit data
 apb_rsp_o    out  apb_rsp_t      APB4 response
+chi_rst_ni   in   slices         reset of one slice's CHI port, active low
+chi_*        i/o  per slice      CHI completer port of each slice
 ===========  ===  =============  ============================================
+
+The CHI signals are listed under the CHI far-atomic completer port.
 
 Every input is sampled at the rising edge of clk_i. Outputs change only after
 a rising edge, except that the AXI READY and VALID outputs of a tile also
@@ -826,6 +833,9 @@ Everything else that can meet on one object has the outcome below.
    * - Tile reset and a NEXT register of the tile
      - The outcome depends on the register's state, as in the table below.
 
+CHI operations meet tile operations as described under the CHI far-atomic
+completer port.
+
 A tile reset leaves every NEXT register of the tile to finish its part of the
 queue without its window. The poison policy is RECOVERY bit 0.
 
@@ -939,13 +949,617 @@ held once wait_ack falls, and the tile may request the gate again.
 After a tile reset that met wait_ack high, wake stays high until wait_ack
 falls, and the held read is dropped with the rest of the port.
 
+CHI far-atomic completer port
+=============================
+
+Every home slice has a completer port of its own on the chip's coherent
+interconnect. The port is an AMBA CHI subordinate node (SN-F) for the 16 KiB
+of sync memory of its slice, as defined by the AMBA CHI Architecture
+Specification, Issue F.b, whose sections are cited below by number. The
+system address map sends each slice's window to that slice's port, so a CHI
+operation never crosses the mesh. The port executes far atomics, reads and
+writes in the slice's AMO unit, in one serial order with the operations of
+the tiles on the same words, and it sends every completion only after its
+operation has executed.
+
+The port runs on clk_i. Its link layer and tracker are reset by chi_rst_ni,
+the interconnect's reset, and not by rst_ni, because the partner's link state
+and credits survive a reset of the subsystem. A system whose interconnect
+runs on another clock adds its own CHI clock-domain bridge.
+
+Port signals
+------------
+
+The signals below exist once per slice, as arrays indexed by the slice
+number. The flit types are type parameters of ``cmg_top`` (``chi_req_flit_t``,
+``chi_rsp_flit_t`` and ``chi_dat_flit_t``, by default ``cmg_chi_req_flit_t``,
+``cmg_chi_rsp_flit_t`` and ``cmg_chi_dat_flit_t`` of ``cmg_chi_pkg``). The port
+has the four channels of a subordinate (section B13.6.2.1). It has no snoop
+channel, no inbound response channel and no outbound request channel.
+
+=====================  ===  =====  ======================================================
+port                   dir  width  meaning
+=====================  ===  =====  ======================================================
+chi_rst_ni             in   1      reset of the port's link layer and tracker, active low
+chi_node_id_i          in   11     the port's own node ID, a strap
+chi_rxreq_flitpend_i   in   1      RXREQ flit pending (ignored)
+chi_rxreq_flitv_i      in   1      RXREQ flit valid
+chi_rxreq_flit_i       in   148    RXREQ flit, chi_req_flit_t
+chi_rxreq_lcrdv_o      out  1      RXREQ L-credit to the partner
+chi_rxdat_flitpend_i   in   1      RXDAT flit pending (ignored)
+chi_rxdat_flitv_i      in   1      RXDAT flit valid
+chi_rxdat_flit_i       in   388    RXDAT flit, chi_dat_flit_t
+chi_rxdat_lcrdv_o      out  1      RXDAT L-credit to the partner
+chi_txrsp_flitpend_o   out  1      TXRSP flit pending
+chi_txrsp_flitv_o      out  1      TXRSP flit valid
+chi_txrsp_flit_o       out  73     TXRSP flit, chi_rsp_flit_t
+chi_txrsp_lcrdv_i      in   1      TXRSP L-credit from the partner
+chi_txdat_flitpend_o   out  1      TXDAT flit pending
+chi_txdat_flitv_o      out  1      TXDAT flit valid
+chi_txdat_flit_o       out  388    TXDAT flit, chi_dat_flit_t
+chi_txdat_lcrdv_i      in   1      TXDAT L-credit from the partner
+chi_rxlinkactivereq_i  in   1      the partner asks to activate the receive link
+chi_rxlinkactiveack_o  out  1      the port acknowledges it
+chi_txlinkactivereq_o  out  1      the port asks to activate the transmit link
+chi_txlinkactiveack_i  in   1      the partner acknowledges it
+chi_rxsactive_i        in   1      the partner has transactions in progress (ignored)
+chi_txsactive_o        out  1      the port has transactions in progress
+=====================  ===  =====  ======================================================
+
+Every input is sampled at the rising edge of clk_i, and every output is
+driven from a flop. chi_rst_ni is asserted asynchronously and released
+through two synchronizer stages. chi_node_id_i must not change while
+chi_rst_ni is high. The three ignored inputs may take any value.
+
+Flit formats
+------------
+
+The flits have a node ID width of 11 bits, a request address of 48 bits and
+a data width of 256 bits. Poison is present, one bit per 64 data bits.
+DataCheck, RSVDC, MPAM and the request's PBHA field are absent. The fields
+are listed from bit 0 upward in the order of section B13.9, and fields that
+share one position there share a row. A flit whose opcode is zero is a link
+flit and only returns an L-credit (section B13.11). The port ignores every
+field of a received link flit except its opcode, and it sends link flits
+with every other field zero.
+
+The request flit is 148 bits:
+
+=========  ========================================  ====================================================
+bits       field                                     use in the port
+=========  ========================================  ====================================================
+[3:0]      QoS                                       copied into every response and data flit
+[14:4]     TgtID                                     ignored
+[25:15]    SrcID                                     target of the responses, see below
+[37:26]    TxnID                                     transaction ID of the responses, see below
+[48:38]    ReturnNID, StashNID, SLCRepHint           ReturnNID, target of direct responses
+[49]       Endian, StashNIDValid, Deep               Endian of an atomic, 1 = big-endian
+[61:50]    ReturnTxnID, StashLPID                    ReturnTxnID, transaction ID of direct responses
+[68:62]    Opcode                                    see requests
+[71:69]    Size                                      2^Size bytes, 7 reserved
+[119:72]   Addr                                      see address window
+[120]      NS                                        ignored
+[121]      NSE                                       ignored
+[122]      LikelyShared                              ignored
+[123]      AllowRetry                                ignored, the port never sends RetryAck
+[125:124]  Order                                     a ReadNoSnp or ReadNoSnpSep with Order not zero gets
+                                                     ReadReceipt
+[129:126]  PCrdType                                  ignored
+[133:130]  MemAttr                                   ignored
+[134]      SnpAttr, DoDWT                            DoDWT of a WriteNoSnp or combined write request
+[142:135]  PGroupID, StashGroupID, TagGroupID, LPID  PGroupID, returned in Persist
+[143]      Excl, SnoopMe, CAH                        Excl of ReadNoSnp and WriteNoSnpPtl
+[144]      ExpCompAck                                ignored
+[146:145]  TagOp                                     ignored
+[147]      TraceTag                                  copied into every response and data flit
+=========  ========================================  ====================================================
+
+The response flit is 73 bits:
+
+=======  ========================================  ============================================
+bits     field                                     value sent
+=======  ========================================  ============================================
+[3:0]    QoS                                       the request's QoS
+[14:4]   TgtID                                     see the table of response targets
+[25:15]  SrcID                                     chi_node_id_i
+[37:26]  TxnID                                     see the table of response targets
+[42:38]  Opcode                                    0x4 Comp, 0x6 DBIDResp, 0x8 ReadReceipt, 0xC
+                                                   Persist, 0x14 CompCMO, 0x0 link flit
+[44:43]  RespErr                                   0 OK, 2 DERR or 3 NDERR
+[47:45]  Resp                                      zero
+[50:48]  FwdState, DataPull                        zero
+[53:51]  CBusy                                     zero
+[65:54]  DBID, PGroupID, StashGroupID, TagGroupID  see the table of response targets
+[69:66]  PCrdType                                  zero
+[71:70]  TagOp                                     zero
+[72]     TraceTag                                  the request's TraceTag
+=======  ========================================  ============================================
+
+The data flit is 388 bits, on RXDAT and on TXDAT:
+
+=========  ==============================  ==============================  ==============================
+bits       field                           RXDAT (write data)              TXDAT (read data)
+=========  ==============================  ==============================  ==============================
+[3:0]      QoS                             ignored                         the request's QoS
+[14:4]     TgtID                           ignored                         ReturnNID
+[25:15]    SrcID                           ignored                         chi_node_id_i
+[37:26]    TxnID                           bits [4:0] name the entry,      ReturnTxnID
+                                           [11:5] ignored
+[48:38]    HomeNID, PBHA                   ignored                         the request's SrcID
+[52:49]    Opcode                          0x7 WriteDataCancel, 0x0 link   0x4 CompData, 0xB DataSepResp,
+                                           flit, any other is write data   0x0 link flit
+[54:53]    RespErr                         DERR or NDERR counts as poison  0 OK, 2 DERR or 3 NDERR
+[57:55]    Resp                            ignored                         0b010 (UC) for reads, 0b000
+                                                                           (I) for atomics
+[62:58]    DataSource, FwdState, DataPull  ignored                         zero
+[65:63]    CBusy                           ignored                         zero
+[77:66]    DBID                            ignored                         the request's TxnID
+[79:78]    CCID                            ignored                         Addr[5:4]
+[81:80]    DataID                          ignored                         0b00 or 0b10, see below
+[83:82]    TagOp                           ignored                         zero
+[91:84]    Tag                             ignored                         zero
+[93:92]    TU                              ignored                         zero
+[94]       TraceTag                        ignored                         the request's TraceTag
+[95]       CAH                             ignored                         zero
+[127:96]   BE                              byte enables of a write         all ones
+[383:128]  Data                            data bytes                      data bytes
+[387:384]  Poison                          see poisoned data               see errors
+=========  ==============================  ==============================  ==============================
+
+Byte b of a data flit is Data[8b+7:8b], with enable BE[b] and poison bit
+Poison[b/8]. A flit with DataID 0b00 carries bytes 0 to 31 of the 64-byte
+line named by Addr[47:6], and a flit with DataID 0b10 bytes 32 to 63, every
+byte in its own address lane (section B2.8.4). The 8-byte word at Addr
+therefore lies in the flit with DataID {Addr[5], 0}, in bytes 8 Addr[4:3] to
+8 Addr[4:3] + 7 under Poison bit Addr[4:3].
+
+The port uses these opcodes (REQ opcodes have 7 bits):
+
+==================================  ============================  =======================================
+code                                request                       port
+==================================  ============================  =======================================
+0x00                                ReqLCrdReturn                 link flit
+0x04                                ReadNoSnp                     supported
+0x05                                PCrdReturn                    taken, no response
+0x08                                CleanShared                   supported, nothing to do
+0x09                                CleanInvalid                  supported, nothing to do
+0x0A                                MakeInvalid                   supported, nothing to do
+0x11                                ReadNoSnpSep                  refused
+0x13                                CleanSharedPersistSep         supported, nothing to do
+0x1C                                WriteNoSnpPtl                 supported
+0x1D                                WriteNoSnpFull                refused
+0x27                                CleanSharedPersist            supported, nothing to do
+0x28 to 0x2F                        AtomicStore                   supported, Opcode[2:0] is the operation
+0x30 to 0x37                        AtomicLoad                    supported, Opcode[2:0] is the operation
+0x38                                AtomicSwap                    supported
+0x39                                AtomicCompare                 supported
+0x3A                                PrefetchTgt                   taken, no response
+0x44                                WriteNoSnpZero                refused
+0x4D                                CleanInvalidPoPA              supported, nothing to do
+0x4E                                WriteNoSnpDef                 refused
+0x50, 0x51, 0x60, 0x61, 0x70, 0x71  WriteNoSnpFullCleanSh,        refused
+                                    WriteNoSnpFullCleanInv,
+                                    WriteNoSnpPtlCleanSh,
+                                    WriteNoSnpPtlCleanInv,
+                                    WriteNoSnpPtlCleanInvPoPA,
+                                    WriteNoSnpFullCleanInvPoPA
+0x52, 0x62                          WriteNoSnpFullCleanShPerSep,  refused
+                                    WriteNoSnpPtlCleanShPerSep
+any other                                                         refused
+==================================  ============================  =======================================
+
+The atomic operation in Opcode[2:0] is 0 ADD, 1 CLR, 2 EOR, 3 SET, 4 SMAX,
+5 SMIN, 6 UMAX and 7 UMIN.
+
+Address window
+--------------
+
+=========  =====================================================
+Addr bits  meaning
+=========  =====================================================
+[13:0]     byte within the slice's sync memory
+[16:14]    slice, as in the sync address space
+[18:17]    wake alias, 0 none, 1 wake-one, 2 wake-all, 3 refused
+[47:19]    ignored
+=========  =====================================================
+
+The system address map routes on the window base and bits [16:14], so all
+four aliases of a word reach the same port. A request whose bits [16:14]
+name another slice is refused, and so is one with alias 3. The window must
+be mapped as Device memory. The port takes no account of MemAttr, NS, NSE or
+the window base, so a window can sit at any base aligned to 512 KiB. A word
+is named by Addr[13:3] exactly as a tile's sync address names it, so at a
+preset with fewer sync words the aliasing of the sync address space applies
+here too.
+
+Requests
+--------
+
+The supported requests below execute in the AMO unit, except those marked
+with nothing to do, which complete without touching memory. Sizes are in
+bytes.
+
+=======================  ==========  ==============================  ============================
+request                  Size        executed as                     responses
+=======================  ==========  ==============================  ============================
+AtomicStore              4, 8        ADD, AND with the complemented  DBIDResp, data in, Comp
+                                     operand (CLR), XOR (EOR), OR
+                                     (SET), SMAX, SMIN, UMAX, UMIN
+AtomicLoad               4, 8        as AtomicStore                  DBIDResp, data in, CompData
+                                                                     with the old value
+AtomicSwap               4, 8        SWAP                            DBIDResp, data in, CompData
+                                                                     with the old value
+AtomicCompare            8, 16       CAS of Size/2 bytes             DBIDResp, data in, CompData
+                                                                     with the old value
+ReadNoSnp                1, 2, 4, 8  LOAD of the 8-byte word         ReadReceipt if Order is not
+                                                                     zero, CompData with the word
+WriteNoSnpPtl            1, 2, 4, 8  masked store of the enabled     DBIDResp, data in, Comp
+                                     bytes
+CleanShared,             any         nothing to do                   Comp
+CleanSharedPersist,
+CleanInvalid,
+CleanInvalidPoPA,
+MakeInvalid
+CleanSharedPersistSep    any         nothing to do                   Comp, Persist
+PrefetchTgt, PCrdReturn  any         nothing to do                   none
+=======================  ==========  ==============================  ============================
+
+"Data in" is one data flit. An atomic must have Addr aligned to Size, and
+AtomicCompare to Size/2 (section B2.8.5.2). ReadNoSnp and WriteNoSnpPtl take
+any address, and because Size is at most 8 the bytes they access, from Addr
+up to the next Size boundary (section B2.8.2), always lie in one word.
+Every response of a supported request carries RespErr OK, except in the
+cases under errors below. The port has no exclusive monitor and never
+answers EXOK. A ReadNoSnp with Excl set is an ordinary read. A WriteNoSnpPtl
+with Excl set is not executed, and its Comp with OK reports the exclusive
+store as failed. MTE is not supported. TagOp, Tag and TU of requests and
+write data are ignored, and no TagMatch is sent, so a partner must not send
+TagOp Match.
+
+Atomics and writes take their data from the flit with DataID {Addr[5], 0},
+in the address lanes of the request's bytes (for an atomic, the Size bytes
+at Addr). AtomicCompare carries the compare value at Addr and the swap value
+in the other half of the Size-aligned window, whose address has bit
+log2(Size/2) of Addr inverted. The compared bytes take the swap value when
+they equal the compare value. WriteNoSnpPtl writes the bytes whose BE bit is
+set within the window from Addr to the next Size boundary, and ignores BE
+bits outside it. A WriteNoSnpPtl with no enabled byte in the window executes
+like any other and writes nothing.
+
+CompData is one flit with DataID {Addr[5], 0}. It carries the 8-byte word in
+its lanes for ReadNoSnp, the old Size bytes at Addr for AtomicLoad and
+AtomicSwap, and the old Size/2 bytes at Addr for AtomicCompare. Its other
+data bytes are zero, and BE is all ones.
+
+Endian
+~~~~~~
+
+Data bytes stay in their address lanes in both endians (section B2.8.5.3).
+With Endian set, ADD, SMAX, SMIN, UMAX and UMIN read the Size bytes at Addr
+and the operand as big-endian numbers, the byte at the lowest address being
+the most significant, and store the result in the same order. CLR, EOR, SET,
+AtomicSwap and AtomicCompare act on bytes and are the same in both endians.
+The old value in CompData is the stored bytes as they were, in either
+endian. Endian is ignored on other requests. For example, memory bytes
+00 00 00 FF at Addr to Addr + 3 and operand bytes 00 00 00 01 give
+00 00 01 00 for a big-endian 4-byte AtomicLoad ADD and 00 00 00 00 for a
+little-endian one, and both return 00 00 00 FF.
+
+Wake
+~~~~
+
+An atomic or a WriteNoSnpPtl that changes the value of the bytes it writes
+wakes waiters on the word as a tile's AMO does, with the wake mode of its
+alias. Wake-one wakes the oldest waiter whose bytes overlap the bytes
+written, and wake-all every such waiter. The bytes written are the half of
+the word at Addr for a 4-byte atomic or an 8-byte AtomicCompare, the whole
+word for an 8-byte atomic or a 16-byte AtomicCompare, and for WriteNoSnpPtl
+each half of the word that holds an enabled byte. A ReadNoSnp, a request
+that is not executed and a request that fails wake nobody.
+
+Errors
+~~~~~~
+
+A refused request touches nothing and is logged. A request is refused for
+the first of these reasons that applies, which the log record names:
+
+1. its opcode is not supported,
+2. its Size is not one of those in the table, or an atomic's Addr is not
+   aligned as required,
+3. its alias is 3,
+4. its Addr[16:14] name another slice.
+
+PrefetchTgt and PCrdReturn are never refused. A refused request still gets
+every response that its opcode calls for, with NDERR in each completion and
+OK in DBIDResp and ReadReceipt, and every data flit of it is accepted and
+dropped. A data transfer of n bytes takes two flits when n is 64 (Size 6),
+and one flit otherwise. The port counts two flits for the reserved Size 7.
+
+============================================  ========================================
+refused request                               responses
+============================================  ========================================
+AtomicStore                                   DBIDResp, data in, Comp
+AtomicLoad, AtomicSwap, AtomicCompare         DBIDResp, data in, CompData in one flit
+ReadNoSnp                                     ReadReceipt if Order is not zero,
+                                              CompData in the flits that Size gives
+ReadNoSnpSep                                  ReadReceipt if Order is not zero,
+                                              DataSepResp in the flits that Size gives
+WriteNoSnpPtl, WriteNoSnpFull, WriteNoSnpDef  DBIDResp, data in, Comp
+WriteNoSnpZero                                DBIDResp, Comp
+WriteNoSnpFullCleanSh,                        DBIDResp, data in, Comp, CompCMO
+WriteNoSnpFullCleanInv,
+WriteNoSnpPtlCleanSh, WriteNoSnpPtlCleanInv,
+WriteNoSnpPtlCleanInvPoPA,
+WriteNoSnpFullCleanInvPoPA
+WriteNoSnpFullCleanShPerSep,                  DBIDResp, data in, Comp, CompCMO,
+WriteNoSnpPtlCleanShPerSep                    Persist
+CleanShared, CleanSharedPersist,              Comp
+CleanInvalid, CleanInvalidPoPA, MakeInvalid
+CleanSharedPersistSep                         Comp, Persist
+any other opcode                              Comp
+============================================  ========================================
+
+The last row covers the opcodes that a Home never sends to a Subordinate
+(section B2.3.9) and the reserved codes. The port expects no data flit for
+them, whatever data their opcode carries elsewhere.
+
+A double-bit error in the word leaves it unchanged, writes nothing and wakes
+nobody, exactly as for a tile's AMO. An operation that follows on the same
+word before the failed one would have written it fails the same way.
+CompData then carries RespErr DERR and Poison bit Addr[4:3] set, and Comp
+carries DERR. A single-bit error is corrected and written back, and the
+request completes normally. The word keeps answering DERR until the next
+rst_ni, because nothing rewrites it, not even a WriteNoSnpPtl with every
+byte enabled.
+
+Write data counts as poisoned when a data flit of the request has RespErr
+DERR or NDERR, when a Poison bit is set for a 64-bit chunk that holds a byte
+the request would use (an enabled byte of a WriteNoSnpPtl, any byte of an
+atomic's window), or when an atomic's data flit is WriteDataCancel. Such a
+request is not executed, its completion carries NDERR, and it is logged. A
+WriteNoSnpPtl whose data flit is WriteDataCancel is not executed either,
+and its Comp carries OK.
+
+Response targets
+~~~~~~~~~~~~~~~~
+
+Direct data and write transfers are honoured as section B2.4.10 and section
+B3.3.2 set out for a subordinate. ``entry`` is the 5-bit index of the
+request's tracker entry, zero-extended to 12 bits.
+
+====================================  =========  ===========  ==========================
+response                              TgtID      TxnID        DBID
+====================================  =========  ===========  ==========================
+DBIDResp of a WriteNoSnp or combined  ReturnNID  ReturnTxnID  entry
+write request with DoDWT set
+DBIDResp of any other request         SrcID      TxnID        entry
+ReadReceipt                           SrcID      TxnID        zero
+Comp, CompCMO                         SrcID      TxnID        entry
+Persist                               ReturnNID  zero         {4'b0, PGroupID}
+CompData, DataSepResp                 ReturnNID  ReturnTxnID  TxnID, and HomeNID = SrcID
+====================================  =========  ===========  ==========================
+
+Write data is matched to its request by TxnID[4:0] alone, which is the DBID
+that DBIDResp gave. The data flits of a direct write come from the original
+requester and are taken like any other.
+
+Order and completion
+--------------------
+
+Every request takes a tracker entry, 32 per port, in the order in which its
+flits arrive at RXREQ, which is the request order. DBIDResp and ReadReceipt
+are sent at once. Requests then pass one issue point in request order, each
+once every data flit it needs has arrived (a request without data at once).
+An executed request enters the AMO unit there, and the others complete
+there. The serial order at a word therefore follows the request order, even
+when write data arrives in another order. A completion is sent only after
+its operation has executed, never combined with DBIDResp, so a write needs
+two TXRSP flits. Among the responses of one request on TXRSP, DBIDResp or
+ReadReceipt comes first and then the others in the order of the tables
+above.
+
+Left free are the order between TXRSP and TXDAT, the order between
+responses of different requests (except as the issue point fixes it for
+executed requests), and which of a waiting DBIDResp and a waiting completion
+goes first on TXRSP, except that neither waits for more than one flit of the
+other.
+
+Where CHI and tile operations meet
+----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - requests
+     - outcome
+   * - A CHI operation and a tile's AMO or WAIT on one word
+     - Order free. Results equal one serial order, in which each sees the value that the previous one wrote, as for two tiles.
+   * - A tile operation launched after a CHI completion
+     - A tile's AMO or WAIT_ADDR whose launch W beat is accepted after the cycle in which the CHI request's Comp or CompData is at the port is executed after that CHI operation.
+   * - A CHI request after a tile's AMO has completed
+     - A CHI request whose REQ flit arrives after the tile's STATUS or WAIT read has returned the AMO's final code is executed after that AMO.
+   * - A CHI write and a recorded WAIT on its bytes
+     - A CHI atomic or WriteNoSnpPtl that changes the bytes wakes the waiter by its alias, as a tile's AMO with that wake mode would.
+   * - Two CHI requests on one word
+     - Executed in the order of their REQ flits, whatever the order of their data.
+   * - ECC_CTRL arm and a CHI write of ECC_ADDR
+     - The injection goes to the first write of the word that the home executes after the arm reaches it, from a tile or from the port.
+   * - A tile reset and CHI operations
+     - No effect on the CHI operations.
+
+Link layer
+----------
+
+The port follows the L-credit flow control, activation and deactivation of
+section B14, in both directions. On RXREQ it keeps at most 15 L-credits
+outstanding at the partner, the maximum of section B14.2.1, and never more
+than the tracker entries that are free and not yet promised to an earlier
+credit. So every REQ flit that the partner sends with a credit finds a free
+entry, and the port never sends RetryAck. On RXDAT it keeps 15 credits out
+and returns each one no later than two cycles after the flit that used it,
+whatever the state of the tracker, because every data flit has its entry's
+slot waiting. A data flit whose entry expects no more data is dropped, and
+its credit is returned all the same. A link flit on RXREQ or RXDAT hands
+its credit back to the port. On TXRSP and TXDAT the
+port sends a flit only with a credit from the partner, and it can hold up to
+15 of each.
+
+The transmit link follows the receive link. When chi_rxlinkactivereq_i
+rises with both links in STOP, the port raises chi_txlinkactivereq_o and
+chi_rxlinkactiveack_o together no later than 2 cycles after it, and starts
+sending RXREQ and RXDAT credits in the cycle after. When
+chi_rxlinkactivereq_i falls, the port sends no credit from the second cycle
+after, lowers chi_txlinkactivereq_o once the transmit link is in RUN, and
+lowers chi_rxlinkactiveack_o once the partner has returned every RXREQ and
+RXDAT credit. The port never starts a deactivation on its own. Its outputs
+keep the order that section B14.6.3.4 requires. chi_rxlinkactiveack_o rises
+only while chi_txlinkactivereq_o is high or in the cycle in which it rises,
+and falls only while chi_txlinkactivereq_o is low. chi_txlinkactivereq_o
+rises only while chi_rxlinkactiveack_o and chi_txlinkactiveack_i are low.
+An activation that the partner starts while the transmit link is still
+deactivating is therefore acknowledged once that link has reached STOP.
+
+While chi_txlinkactivereq_o is low the port sends only link flits. It
+returns every TXRSP and TXDAT credit it holds by link flits, one per cycle
+on each channel, including credits that arrive during the deactivation. A
+port that still owes a response flit when its transmit link reaches STOP
+raises chi_txlinkactivereq_o again at once, but not before
+chi_rxlinkactiveack_o is low, and sends the flit once the link is in RUN.
+
+chi_txsactive_o is high in every cycle from the cycle after a protocol flit
+arrives at RXREQ up to the cycle in which the last response flit of every
+request is at the pins and its last data flit has arrived, and it falls no
+later than 2 cycles after that. chi_rxsactive_i is ignored, and
+the port answers an activation at once in any case. The port raises
+chi_txrsp_flitpend_o and chi_txdat_flitpend_o in the cycle before every
+cycle with a flit on that channel, and may raise them in other cycles. It
+ignores the pending inputs of its receive channels.
+
+Port resets
+-----------
+
+Every operation that the port issues to the AMO unit carries a 3-bit
+generation, which a reset of either kind advances. An answer whose
+generation is not the port's current one is dropped, so no response for a
+request from before a reset reaches the partner after it.
+
+chi_rst_ni alone
+~~~~~~~~~~~~~~~~
+
+While chi_rst_ni is low, and until its synchronized copy has ended, every
+CHI output of the slice is low, so the port accepts no flit and issues no
+credit. Its tracker and link layer are cleared, and both links are in STOP
+afterwards. The slice keeps serving the mesh. An operation that the port
+issued to the AMO unit before the reset still executes and wakes its
+waiters, and its answer is dropped. A partner that raises
+chi_rxlinkactivereq_i in the first cycle after chi_rst_ni rises, or holds it
+high from the reset, is acknowledged by the fifth cycle after chi_rst_ni
+rises at the latest, counting as for rst_ni below. The link then runs
+normally, and the first request it carries is served like any other.
+
+rst_ni alone at the port
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The link stays as it is, and every request still gets its full CHI
+structure. The port issues no REQ credit from the third cycle after rst_ni
+falls until its slice's sync memory has been zeroed, and resumes once the
+zeroing has ended. Requests keep arriving with the credits that the partner
+held. The partner's DAT credits are returned as always.
+
+A request whose REQ flit arrives while rst_ni is low, or in one of the first
+three cycles after it rises, is completed with NDERR without touching
+memory. It still gets DBIDResp or ReadReceipt, its data flits are accepted,
+and it completes when it passes the issue point. A request that had not
+completed when rst_ni fell gets either its normal completion or the same
+NDERR completion, depending on whether its operation had executed. A
+request that arrives later waits at the issue point until the zeroing has
+ended and then executes normally. A request completed with NDERR because of
+rst_ni is neither logged nor counted, even one that would have been refused.
+
+The first cycle after rst_ni rises is the first cycle at whose end rst_ni
+is sampled high, and it counts as cycle one of the three above.
+
+Counters and error records
+--------------------------
+
+Each slice counts its CHI requests in CHI_OP and CHI_ERR (see the APB
+registers). CHI_OP counts the requests executed in the AMO unit, whether
+they complete with OK or DERR. CHI_ERR counts the requests whose completion
+carries DERR or NDERR, once per request. Both count a request no later than
+two cycles after its completion has left the port. Tile AMOs are counted in
+AMO only, and CHI operations in CHI_OP only.
+
+The port logs a ChiRefused record for every refused request and for every
+request with poisoned write data. Its slice field is the port's slice, its
+tile field is zero and its addr field is set as follows:
+
+=========  ============================================================
+addr bits  meaning
+=========  ============================================================
+[18:0]     Addr[18:0] of the request
+[25:19]    opcode of the request
+[29:26]    reason, 1 to 4 as listed under errors, 5 poisoned write data
+[39:30]    zero
+=========  ============================================================
+
+The AMO unit logs the ECC events of a CHI operation as ChiEccCorrected and
+ChiEccFatal, with the sync byte address and tile zero, where a tile's
+operation logs EccCorrected and EccFatal.
+
+Bounds
+------
+
+The bounds below hold at zero load and are measured at the port's pins. A
+bound of n cycles means that the output flit is valid in the n-th cycle
+after the cycle in which the input flit is valid. Zero load means
+that the tracker holds no other request, that the transmit link is in RUN
+with a credit for the channel, that no mesh request reaches the slice's AMO
+unit, that no earlier operation on the same word is in the AMO unit and
+that the sync memory has been zeroed. The partner's turnaround is at most 4
+cycles when it returns every TXRSP and TXDAT credit no later than 4 cycles
+after the flit, sends every data flit no later than 4 cycles after its
+DBIDResp, and uses a new RXREQ credit no later than 4 cycles after it
+arrives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - path
+     - measured
+     - bound
+   * - request to DBIDResp or ReadReceipt
+     - From the cycle in which the REQ flit is valid at RXREQ to the cycle in which its DBIDResp or ReadReceipt is valid at TXRSP.
+     - 3 cycles
+   * - data to completion
+     - From the cycle in which the last data flit of a request is valid at RXDAT to the cycle in which its Comp is valid at TXRSP or its first CompData flit at TXDAT.
+     - 12 cycles
+   * - request without data to completion
+     - From the cycle in which a ReadNoSnp or a cache maintenance REQ flit is valid at RXREQ to the cycle in which its CompData or Comp is valid.
+     - 12 cycles
+   * - throughput, distinct words, requests that return data
+     - AtomicLoad, AtomicSwap, AtomicCompare and ReadNoSnp completed per cycle at one port in a steady stream, with a partner turnaround of at most 4 cycles.
+     - 1 per cycle
+   * - throughput, distinct words, writes
+     - WriteNoSnpPtl and AtomicStore completed per cycle, as above. Each needs two TXRSP flits.
+     - 1 per 2 cycles
+   * - throughput, one word
+     - Executed requests of any kind on one word completed per cycle, as above.
+     - 1 per 2 cycles
+   * - CHI and mesh on one slice
+     - The rate of each source while tiles keep the slice's AMO unit busy with AMOs and the port with requests, as above.
+     - at least half of its own rate above
+
+
 Resets
 ======
 
 rst_ni alone
 ------------
 
-rst_ni resets the whole subsystem, every tile and slice and the APB block.
+rst_ni resets the whole subsystem, every tile and slice and the APB block,
+except the link layer and tracker of each CHI port, which chi_rst_ni resets.
 While it is low, and until its synchronized copy has ended, every AXI READY
 and VALID output, PREADY, wait_req_o, wake_o and irq_o are low. Afterwards
 every register reads its reset value (zero for ARG0, ARG1 and RESULT), every window is
@@ -1097,11 +1711,13 @@ zero, and a pop of an empty log has no effect. A record is 53 bits:
 =======  ======  ===================================================
 bits     field   meaning
 =======  ======  ===================================================
-[39:0]   addr    lock address, or sync byte address for ECC records
+[39:0]   addr    lock address, sync byte address for ECC records, or
+                 request fields for ChiRefused (see the CHI port)
 [42:40]  slice   slice that reported it
-[48:43]  tile    tile concerned
+[48:43]  tile    tile concerned, zero for the three CHI codes
 [52:49]  code    1 PoisonEvicted, 2 EccCorrected, 3 EccFatal,
-                 4 LeaseExpired, 5 WakeDropped
+                 4 LeaseExpired, 5 WakeDropped, 6 ChiRefused,
+                 7 ChiEccCorrected, 8 ChiEccFatal
 =======  ======  ===================================================
 
 Each slice has these counters, 32 bits, saturating at all ones and cleared
@@ -1124,9 +1740,13 @@ offset  name            counts
 +0x28   DRAIN_GRANT     writers queued right behind a reader group, which the
                         home grants once that group has released
                         (reader-to-writer handoffs)
++0x2C   CHI_OP          CHI requests executed in the AMO unit
++0x30   CHI_ERR         CHI requests completed with DERR or NDERR
 ======  ==============  ======================================================
 
-Offsets +0x2C to +0x3C of a slice's counters answer PSLVERR.
+Offsets +0x34 to +0x3C of a slice's counters answer PSLVERR. The AMO counter
+counts the AMOs of tiles only. What CHI_OP and CHI_ERR count is given under
+the CHI port.
 
 A reader that the home grants on acceptance looks at the ports like one
 granted by the reader ahead of it, so ACQ_CONTENDED can be predicted exactly

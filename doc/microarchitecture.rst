@@ -36,6 +36,8 @@ cmg_range_home          per slice  4 domains of 32 held and 32 waiting ranges
 cmg_amo_unit            per slice  16 KiB sync SRAM with SECDED, AMO pipeline
 cmg_waiter              per slice  256 wait-on-address entries
 cmg_barrier             per slice  64 barriers with sense reversal
+cmg_chi_link            per slice  CHI link layer, credits, activation
+cmg_chi_port            per slice  CHI request decode, tracker, responses
 cmg_recovery_log        one        error log FIFO fed by a round-robin funnel
 cmg_csr                 one        APB registers and per-slice counters
 ======================  =========  =================================================
@@ -100,6 +102,7 @@ cmg_slice_local     PURGE_DONE once every unit has passed the PURGE
 cmg_slice_merge     round-robin merge of the unit answers onto the NI
 cmg_slice_events    OR of the unit events, registered for ``cmg_csr``
 cmg_slice_errors    error records of the units, queued for the log
+cmg_slice_amo_arb   round-robin between mesh and CHI requests at the AMO unit
 ==================  ====================================================
 
 ``cmg_slice_dispatch`` pushes a request into the queue of the unit that
@@ -1389,6 +1392,330 @@ The worst setup path of the AMO unit alone runs from ``wait_room_i`` to
 when timed against the port budgets only. Inside the slice it starts at the
 waiter's room flop, and it is left to hold repair in layout. The synthesis
 figures of both units are in the README.
+
+CHI completer port
+==================
+
+Each slice holds a CHI completer port in two units, ``cmg_chi_link`` and
+``cmg_chi_port``, placed inside ``cmg_slice``. The port feeds the slice's AMO
+unit through a round-robin arbiter at the unit's input, next to the requests
+from the mesh, and the AMO unit returns the answers of CHI operations to the
+port on an output of their own. What the port does at its pins is defined in
+the Camiguin-SYNC interface specification, section CHI far-atomic completer
+port.
+
+=================  ============================================================
+module             job
+=================  ============================================================
+cmg_chi_link       link layer of RXREQ, RXDAT, TXRSP and TXDAT: input and
+                   output flit registers, L-credit counters, activation and
+                   deactivation, link flits, FLITPEND and TXSACTIVE
+cmg_chi_port       request decode, tracker of 32 entries with a data slot each,
+                   issue in request order, answer intake, response and data
+                   flit build, errors, the two resets
+cmg_slice_amo_arb  round-robin choice between the mesh's AMO queue and the
+                   port's issue register at the AMO unit's input
+=================  ============================================================
+
+``cmg_slice`` gains the CHI pins of its slice and a ``cmg_rst_sync`` (2
+stages) for chi_rst_ni, whose output resets both CHI units. ``cmg_chi_pkg``
+holds the flit structs, the opcodes and the tracker types. The flit structs
+reach ``cmg_slice`` and both units as type parameters.
+
+Link layer
+----------
+
+``cmg_chi_link`` registers every input flit and every output flit. A
+protocol flit in the RXREQ or RXDAT input register goes to the port in the
+next cycle, and a link flit is taken by the credit counter of its channel.
+The port hands a TXRSP or TXDAT flit to the link with a valid and ready
+handshake, and the ready depends only on the link state and the credit
+count, both registered.
+
+The receive link and the transmit link each have a state register. The
+receive link is in STOP, RUN or DEACTIVATE, because the port acknowledges
+an activation in the cycle after it sees it and so never rests in ACTIVATE.
+The transmit link has all four states.
+
+========  ==========  ========================================================
+link      state       left when
+========  ==========  ========================================================
+receive   STOP        rxlinkactivereq is high and txlinkactivereq is high or
+                      can rise (transmit link in STOP with rxlinkactiveack
+                      low), to RUN, raising rxlinkactiveack
+receive   RUN         rxlinkactivereq is low, to DEACTIVATE, and credits stop
+receive   DEACTIVATE  both receive credit counts are zero and txlinkactivereq
+                      is low, to STOP, lowering rxlinkactiveack
+transmit  STOP        the receive link leaves STOP, or a response is owed with
+                      rxlinkactiveack low, to ACTIVATE, raising
+                      txlinkactivereq
+transmit  ACTIVATE    txlinkactiveack is high, to RUN
+transmit  RUN         the receive link is in DEACTIVATE, to DEACTIVATE,
+                      lowering txlinkactivereq
+transmit  DEACTIVATE  txlinkactiveack is low, to STOP
+========  ==========  ========================================================
+
+Four credit counters of 4 bits hold the credits on each channel. On the
+receive side they count the credits given to the partner and not yet used
+by a protocol flit or returned by a link flit. A REQ credit is given, one
+per cycle, only in receive RUN, while the REQ count is below 15 and while
+the valid tracker entries, the flit in the RXREQ input register and the REQ
+count add up to less than 32. The port exports its count of valid entries
+from a register, so the sum lags by a cycle, which can only delay a credit
+because an entry freed in a cycle still counts as valid in the next. A DAT credit is
+given whenever the DAT count is below 15 in receive RUN, so a credit used
+by a flit at the pins in cycle d is given back with LCRDV high in cycle
+d + 2. On the transmit side the counters hold the partner's credits. In
+transmit DEACTIVATE the link sends a link flit on each channel in every
+cycle in which it holds a credit there, and the port's flits wait.
+
+The FLITPEND outputs are flops that are high while the transmit link is in
+RUN or DEACTIVATE and in the cycle before it enters RUN, which covers every
+flit. TXSACTIVE is a flop set by a protocol flit in the RXREQ input register
+and cleared when the port reports no valid entry and no response owed.
+
+Tracker
+-------
+
+The tracker has 32 entries in flops, and the data slots are a
+``cmg_ram_1r1w`` of 32 rows of 128 bits, which the wrapper keeps in flops.
+An entry holds:
+
+====================================  ==============  =================================================
+field                                 bits            meaning
+====================================  ==============  =================================================
+valid, killed                         1, 1            in use, and hit by rst_ni (completed with NDERR
+                                                      without issue)
+kind                                  4               decoded request class, which fixes its responses
+refused, reason                       1, 3            refused at decode, and the reason for the log
+op, size64, endian, wake              4, 1, 1, 2      the AMO unit operation, or none
+addr                                  19              Addr[18:0]
+opcode, size, order_rr, excl, dodwt   7, 3, 1, 1, 1   request fields kept for the responses and the log
+srcid, txnid, returnnid, returntxnid  11, 12, 11, 12  identifiers of the responses
+qos, tracetag, pgroupid               4, 1, 8         copied into the responses
+flits_due, flits_seen                 2, 2            data flits expected and received
+be                                    8               byte enables of the word, from the data
+poisoned, cancelled                   1, 1            write data poisoned or cancelled
+issued, early_owed, late_owed         1, 1, 3         passed the issue point, DBIDResp or ReadReceipt
+                                                      not yet sent, completions not yet sent
+====================================  ==============  =================================================
+
+A slot holds the 16-byte half of the data flit that contains Addr, which
+covers the 16 bytes of an AtomicCompare and the word of every other
+request. An entry is free again once it has passed the issue point, its
+data flits have all arrived and its last response flit has been taken by
+the link. The next free entry is picked one cycle ahead by a priority tree
+over the free entries, so allocation takes no search in the decode cycle.
+
+Three queues of 32 entry indices keep the order of work. The order queue
+holds every entry in request order until it passes the issue point. The
+early queue holds the entries that owe a DBIDResp or ReadReceipt. The
+response queue holds the entries that owe Comp, CompCMO or Persist, and the
+data queue the entries that owe CompData or DataSepResp, together with the
+status and the 64-bit value of the answer. Each queue has room for every
+entry, so no push ever waits, and the AMO unit's answers never wait on the
+partner's credits.
+
+Request and data flow
+---------------------
+
+The decode stage classifies the request, checks opcode, Size, alignment,
+alias and slice in that order, and writes the entry, the order queue and the
+early queue in one cycle. A data flit is written into the slot of the entry
+named by TxnID[4:0] in the cycle after it is registered. The same cycle
+takes the half of the flit given by the entry's Addr[4], records BE and the
+poison of the chunks the request uses, and counts the flit.
+
+The issue stage looks at the head of the order queue. Once the head has all
+its data flits, it leaves the queue. An entry that executes loads the issue
+register with its AMO request, and it waits there while the slice's sync
+memory is not yet zeroed. Every other entry (refused, killed, poisoned,
+cancelled, an exclusive write, a cache maintenance request, PrefetchTgt and
+PCrdReturn) pushes its completions at once with the status it already has.
+The issue register is taken by the arbiter in cmg_slice, and the head can
+leave in the cycle in which the register is taken, so the port issues one
+operation per cycle.
+
+The AMO request is built from the entry and its slot:
+
+=======================  ==================  =========  ========================================
+request                  op                  size64     operand and compare
+=======================  ==================  =========  ========================================
+AtomicStore, AtomicLoad  ADD, AND, XOR, OR,  Size 8     operand is the Size bytes at Addr, moved
+                         SMAX, SMIN, UMAX,              to the low bits, and complemented for
+                         UMIN                           CLR
+AtomicSwap               SWAP                Size 8     as above
+AtomicCompare            CAS                 Size 16    compare is the Size/2 bytes at Addr and
+                                                        operand the swap half, each moved to the
+                                                        low bits
+ReadNoSnp                LOAD                1          none, wake none
+WriteNoSnpPtl            STORE_MASKED        see below  operand is the word as it lies in its
+                                                        lanes, byte_mask the enabled bytes of
+                                                        the window
+=======================  ==================  =========  ========================================
+
+For a masked store the port sets size64 and address bit 2 so that they name
+the halves of the word that hold an enabled byte (size64 when both do), and
+the waiter then wakes on exactly those bytes. A masked store with no enabled
+byte is issued with size64 set and writes nothing. The wake mode comes from
+the alias for every executed request except ReadNoSnp.
+
+An answer of the AMO unit arrives with its tag. The port drops it when the
+generation differs from its own, and otherwise moves the entry's value into
+the data queue (old value moved back to the lanes of Addr) or marks the
+entry's Comp as due in the response queue, with RespErr DERR when the
+answer reports an uncorrectable error. A killed entry that was issued and
+has no answer yet completes when it is killed, because the AMO unit's reset
+has lost the answer.
+
+The transmit side builds one TXRSP and one TXDAT flit per cycle. TXRSP
+takes the head of the early queue or of the response queue, and when both
+wait it takes them in turn. TXDAT takes the head of the data queue, and a
+request that owes two data flits sends them in consecutive cycles.
+
+Pipeline and bounds
+-------------------
+
+The AMO unit accepts a request in s0 and its answer to the port is in a
+register in the cycle after s2, 3 cycles after the accept. With the issue
+stage, the arbiter and the two flit registers of the link around it, the
+port's path is as follows. Cycle r is the cycle in which the REQ flit is at
+the pins and cycle d the one in which the last data flit is.
+
+=====  ================================  ========================================
+cycle  REQ flit                          data flit, or ReadNoSnp with d = r
+=====  ================================  ========================================
+r      RXREQ input register loaded
+r + 1  decode, entry, order and early
+       queue written
+r + 2  TXRSP flit built into the output
+       register
+r + 3  DBIDResp or ReadReceipt at the
+       pins
+d                                        RXDAT input register loaded
+d + 1                                    slot written, flit counted, poison
+                                         checked
+d + 2                                    order queue head leaves, issue register
+                                         loaded
+d + 3                                    arbiter grant, AMO unit s0
+d + 4                                    AMO unit s1
+d + 5                                    AMO unit s2, answer register loaded
+d + 6                                    generation check, data or response queue
+                                         written
+d + 7                                    TXDAT or TXRSP flit built into the
+                                         output register
+d + 8                                    CompData or Comp at the pins
+=====  ================================  ========================================
+
+A ReadNoSnp has no data, so its head leaves in r + 2 and its CompData is at
+the pins in r + 8. Both paths therefore take 3 and 8 cycles against the
+bounds of 3 and 12. The 4 cycles of margin cover one lost turn at the
+arbiter, the same-word hold of the AMO unit and one turn of TXRSP given to
+an early response.
+
+An AtomicLoad holds its entry from decode to the cycle in which its CompData
+enters the output register, t + 10 cycles with a partner turnaround of t,
+and its REQ credit is outstanding for up to t cycles before that. At t = 4 a
+stream at one operation per cycle keeps about 14 entries and 5 credits in
+use, inside the 32 entries and 15 credits. A write stream is limited to one
+per 2 cycles by its two TXRSP flits.
+
+Port resets
+-----------
+
+Every flop of both CHI units is reset by the synchronized chi_rst_ni, except
+the 3-bit generation, which is reset only while both rst_ni and chi_rst_ni
+are low. The generation advances in the first cycle in which either
+synchronized reset is active after a cycle in which neither was, and every
+request in the issue register carries it in its tag.
+
+The port sees the subsystem reset and the AMO unit's init_done through
+two-stage synchronizers of its own (``cmg_sync``, reset by the port's
+reset), because both fall asynchronously with rst_ni. While the synchronized
+subsystem reset is active, every valid entry is marked killed in each
+cycle, REQ credits stop, and the issue register is emptied. A killed entry
+pushes its completions with NDERR when it reaches the issue point, or at
+once if it was already issued. Entries that arrive after the synchronized
+reset has ended wait in the issue register until init_done is seen high,
+and REQ credits resume then. The error records and counter strobes of killed
+entries are not produced.
+
+The link flops keep the link up through rst_ni, because they are on the
+port's own reset. The AMO unit's answer register is on rst_ni, so an answer
+that was in flight at the reset is lost, which the killed marking covers.
+
+AMO unit changes
+----------------
+
+The AMO unit's request input becomes ``cmg_amo_in_t``. For a request from
+the mesh, the slice fills it from the request flit, with the header fields
+as in ``cmg_hdr_t`` and the operation fields as in the AMO request view. The
+port fills it directly, and its request never travels as a flit.
+
+=========  ====  ==============================  ================================
+field      bits  from the mesh                   from the port
+=========  ====  ==============================  ================================
+source     1     0                               1
+mtype      5     AMO, WAIT, WAKE_RETURN or       AMO
+                 PURGE
+src        6     requesting tile                 zero
+tag        8     {generation[3:0], window[3:0]}  {generation[2:0], entry[4:0]}
+sync_addr  17    sync byte address               Addr[16:0], bit 2 as above for a
+                                                 masked store
+op         4     opcode 0 to 10                  as in the table above, 11 for
+                                                 STORE_MASKED
+size64     1     size                            as above
+wake       2     wake mode                       alias
+endian     1     0                               Endian of an atomic, otherwise 0
+byte_mask  8     zero                            enabled bytes of a masked store,
+                                                 otherwise zero
+operand    64    ARG0                            as above
+compare    64    ARG1                            as above
+=========  ====  ==============================  ================================
+
+The struct is 181 bits. The tile agent still refuses an AMO opcode above 10
+with MISUSE, so STORE_MASKED reaches the AMO unit from the port only.
+
+``cmg_amo_alu`` gains STORE_MASKED, whose new word takes the operand's
+bytes where byte_mask is set and the old bytes elsewhere, and whose changed
+flag looks at the masked bytes only. It also gains the Endian reversal.
+For ADD, SMIN, SMAX, UMIN and UMAX with endian set, the corrected old value
+and the operand are byte-reversed within the operation size before the
+operation, and the new value is reversed back before it leaves the execute
+stage for the encoder. The operand is reversed in s1, where it waits for the
+word, so the execute stage adds only one reversal in front of the ALU and
+one behind it. The bypass carries words as stored, and the old value
+returned is never reversed.
+
+An operation with source 1 does not enter the answer queue. Its answer is
+registered from s2 onto ``chi_ans_valid_o`` and ``chi_ans_o`` (tag, an
+uncorrectable flag and the 64-bit old value), which have no ready because
+the port always takes them. It still counts toward the queue room while it
+is in s1 and s2, which costs nothing at the rates above. Its ECC events are
+logged as ChiEccCorrected and ChiEccFatal with tile zero, it strobes
+``chi_op`` instead of ``amo`` in ``event_o``, and its wakes reach the waiter
+as those of a tile's AMO.
+
+Slice changes
+-------------
+
+``cmg_slice_amo_arb`` sits between the dispatch's AMO queue and the AMO
+unit. When both the queue head and the port's issue register are valid, it
+grants them in turn, and it moves its pointer only when a grant is taken.
+Its choice depends on the two valid flags and the pointer, and the AMO
+unit's ready depends on registers only, so the port sees whether its
+request was taken within the cycle. A PURGE from the mesh passes the arbiter
+like any other request of the AMO queue, so it still follows every earlier
+request of its tile.
+
+The answer split is wiring. Tile answers leave the AMO unit on its response
+port to ``cmg_slice_merge`` as before, and CHI answers on ``chi_ans_o`` to
+the port. The port becomes a fourth source of ``cmg_slice_errors``, so the
+drop count ``SliceDropW`` grows to 3 bits. ``cmg_slice_event_t`` gains the
+strobes ``chi_op``, from the AMO unit, and ``chi_err``, from the port when a
+completion with DERR or NDERR leaves, and ``cmg_csr`` counts them in CHI_OP
+and CHI_ERR.
+
 
 Barrier unit
 ============

@@ -1354,15 +1354,14 @@ An executed request enters the AMO unit there, and the others complete
 there. The serial order at a word therefore follows the request order, even
 when write data arrives in another order. A completion is sent only after
 its operation has executed, never combined with DBIDResp, so a write needs
-two TXRSP flits. Among the responses of one request on TXRSP, DBIDResp or
-ReadReceipt comes first and then the others in the order of the tables
-above.
+two TXRSP flits. The DBIDResp or ReadReceipt of a request leaves before any
+other response of it on either channel, and its other TXRSP responses leave
+in the order of the tables above.
 
-Left free are the order between TXRSP and TXDAT, the order between
-responses of different requests (except as the issue point fixes it for
-executed requests), and which of a waiting DBIDResp and a waiting completion
-goes first on TXRSP, except that neither waits for more than one flit of the
-other.
+Left free are the order between responses of different requests, and which
+of a waiting DBIDResp and a waiting completion goes first on TXRSP, except
+that neither waits for more than one flit of the other. The serial order of
+executed requests is fixed by the issue point alone.
 
 Where CHI and tile operations meet
 ----------------------------------

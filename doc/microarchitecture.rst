@@ -1460,26 +1460,28 @@ receive side they count the credits given to the partner and not yet used
 by a protocol flit or returned by a link flit. A REQ credit is given, one
 per cycle, only in receive RUN, while the REQ count is below 15 and while
 the valid tracker entries, the flit in the RXREQ input register and the REQ
-count add up to less than 32. The port exports its count of valid entries
-from a register, so the sum lags by a cycle, which can only delay a credit
-because an entry freed in a cycle still counts as valid in the next. A DAT credit is
-given whenever the DAT count is below 15 in receive RUN, so a credit used
-by a flit at the pins in cycle d is given back with LCRDV high in cycle
-d + 2. On the transmit side the counters hold the partner's credits. In
+count add up to less than 32. The port's count of valid entries is a
+register updated with every allocation and release, so every REQ flit is
+counted exactly once, as a credit, in the input register or as an entry. A DAT
+credit is given whenever the DAT count is below 15 in receive RUN, so a
+credit used by a flit at the pins in cycle d is given back with LCRDV high
+in cycle d + 2. On the transmit side the counters hold the partner's credits. In
 transmit DEACTIVATE the link sends a link flit on each channel in every
 cycle in which it holds a credit there, and the port's flits wait.
 
 The FLITPEND outputs are flops that are high while the transmit link is in
-RUN or DEACTIVATE and in the cycle before it enters RUN, which covers every
-flit. TXSACTIVE is a flop set by a protocol flit in the RXREQ input register
+RUN or DEACTIVATE. A flit reaches the pins no earlier than the second cycle
+in RUN, so every flit is announced one cycle ahead. TXSACTIVE is a flop set by a protocol flit in the RXREQ input register
 and cleared when the port reports no valid entry and no response owed.
 
 Tracker
 -------
 
-The tracker has 32 entries in flops, and the data slots are a
-``cmg_ram_1r1w`` of 32 rows of 128 bits, which the wrapper keeps in flops.
-An entry holds:
+The tracker has 32 entries and 32 data slots of 128 bits, all in flops. The
+slots are not a ``cmg_ram_1r1w``, because the issue stage reads the slot of
+the order queue's head in the cycle after the slot was written, and the
+registered read of the wrapper would add a cycle to every operation. An
+entry holds:
 
 ====================================  ==============  =================================================
 field                                 bits            meaning
@@ -1507,7 +1509,7 @@ data flits have all arrived and its last response flit has been taken by
 the link. The next free entry is picked one cycle ahead by a priority tree
 over the free entries, so allocation takes no search in the decode cycle.
 
-Three queues of 32 entry indices keep the order of work. The order queue
+Four queues of 32 entry indices keep the order of work. The order queue
 holds every entry in request order until it passes the issue point. The
 early queue holds the entries that owe a DBIDResp or ReadReceipt. The
 response queue holds the entries that owe Comp, CompCMO or Persist, and the
@@ -1571,7 +1573,10 @@ has lost the answer.
 The transmit side builds one TXRSP and one TXDAT flit per cycle. TXRSP
 takes the head of the early queue or of the response queue, and when both
 wait it takes them in turn. TXDAT takes the head of the data queue, and a
-request that owes two data flits sends them in consecutive cycles.
+request that owes two data flits sends them in consecutive cycles. The head
+of the response or data queue waits while its entry still owes its DBIDResp
+or ReadReceipt, which only a request without data that completes without
+executing can meet.
 
 Pipeline and bounds
 -------------------
@@ -1635,9 +1640,9 @@ reset), because both fall asynchronously with rst_ni. While the synchronized
 subsystem reset is active, every valid entry is marked killed in each
 cycle, REQ credits stop, and the issue register is emptied. A killed entry
 pushes its completions with NDERR when it reaches the issue point, or at
-once if it was already issued. Entries that arrive after the synchronized
-reset has ended wait in the issue register until init_done is seen high,
-and REQ credits resume then. The error records and counter strobes of killed
+once if it was already issued. The first entry that arrives after the
+synchronized reset has ended waits in the issue register until init_done is
+seen high, with the later ones behind it, and REQ credits resume then. The error records and counter strobes of killed
 entries are not produced.
 
 The link flops keep the link up through rst_ni, because they are on the

@@ -1048,7 +1048,7 @@ bits       field                                     use in the port
 [133:130]  MemAttr                                   ignored
 [134]      SnpAttr, DoDWT                            DoDWT of a WriteNoSnp or combined write request
 [142:135]  PGroupID, StashGroupID, TagGroupID, LPID  PGroupID, returned in Persist
-[143]      Excl, SnoopMe, CAH                        Excl of ReadNoSnp and WriteNoSnpPtl
+[143]      Excl, SnoopMe, CAH                        ignored
 [144]      ExpCompAck                                ignored
 [146:145]  TagOp                                     ignored
 [147]      TraceTag                                  copied into every response and data flit
@@ -1210,9 +1210,10 @@ any address, and because Size is at most 8 the bytes they access, from Addr
 up to the next Size boundary (section B2.8.2), always lie in one word.
 Every response of a supported request carries RespErr OK, except in the
 cases under errors below. The port has no exclusive monitor and never
-answers EXOK. A ReadNoSnp with Excl set is an ordinary read. A WriteNoSnpPtl
-with Excl set is not executed, and its Comp with OK reports the exclusive
-store as failed. MTE is not supported. TagOp, Tag and TU of requests and
+answers EXOK. It executes a ReadNoSnp or WriteNoSnpPtl with Excl set as an
+ordinary access, and its OK reports an exclusive failure, after which the
+write updates the location as section B6.3.4 sets out for a subordinate
+without exclusive support. MTE is not supported. TagOp, Tag and TU of requests and
 write data are ignored, and no TagMatch is sent, so a partner must not send
 TagOp Match.
 

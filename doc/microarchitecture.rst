@@ -1492,7 +1492,7 @@ kind                                  4               decoded request class, whi
 refused, reason                       1, 3            refused at decode, and the reason for the log
 op, size64, endian, wake              4, 1, 1, 2      the AMO unit operation, or none
 addr                                  19              Addr[18:0]
-opcode, size, order_rr, excl, dodwt   7, 3, 1, 1, 1   request fields kept for the responses and the log
+opcode, size, order_rr, dodwt         7, 3, 1, 1      request fields kept for the responses and the log
 srcid, txnid, returnnid, returntxnid  11, 12, 11, 12  identifiers of the responses
 qos, tracetag, pgroupid               4, 1, 8         copied into the responses
 flits_due, flits_seen                 2, 2            data flits expected and received
@@ -1532,8 +1532,7 @@ The issue stage looks at the head of the order queue. Once the head has all
 its data flits, it leaves the queue. An entry that executes loads the issue
 register with its AMO request, and it waits there while the slice's sync
 memory is not yet zeroed. Every other entry (refused, killed, poisoned,
-cancelled, an exclusive write, a cache maintenance request, PrefetchTgt and
-PCrdReturn) pushes its completions at once with the status it already has.
+cancelled, a cache maintenance request, PrefetchTgt and PCrdReturn) pushes its completions at once with the status it already has.
 The issue register is taken by the arbiter in cmg_slice, and the head can
 leave in the cycle in which the register is taken, so the port issues one
 operation per cycle.

@@ -967,6 +967,9 @@ the interconnect's reset, and not by rst_ni, because the partner's link state
 and credits survive a reset of the subsystem. A system whose interconnect
 runs on another clock adds its own CHI clock-domain bridge.
 
+This section specifies the port ahead of its RTL, and no test has yet run
+against it.
+
 Port signals
 ------------
 

@@ -1402,7 +1402,8 @@ unit through a round-robin arbiter at the unit's input, next to the requests
 from the mesh, and the AMO unit returns the answers of CHI operations to the
 port on an output of their own. What the port does at its pins is defined in
 the Camiguin-SYNC interface specification, section CHI far-atomic completer
-port.
+port. The units below are not yet built, so no figure in this section has
+been measured.
 
 =================  ============================================================
 module             job

@@ -1310,8 +1310,8 @@ them, whatever data their opcode carries elsewhere.
 A double-bit error in the word leaves it unchanged, writes nothing and wakes
 nobody, exactly as for a tile's AMO. An operation that follows on the same
 word before the failed one would have written it fails the same way.
-CompData then carries RespErr DERR and Poison bit Addr[4:3] set, and Comp
-carries DERR. A single-bit error is corrected and written back, and the
+CompData then carries RespErr DERR, zero data and Poison bit Addr[4:3]
+set, and Comp carries DERR. A single-bit error is corrected and written back, and the
 request completes normally. The word keeps answering DERR until the next
 rst_ni, because nothing rewrites it, not even a WriteNoSnpPtl with every
 byte enabled.
@@ -1490,8 +1490,10 @@ Each slice counts its CHI requests in CHI_OP and CHI_ERR (see the APB
 registers). CHI_OP counts the requests executed in the AMO unit, whether
 they complete with OK or DERR. CHI_ERR counts the requests whose completion
 carries DERR or NDERR, once per request. Both count a request no later than
-two cycles after its completion has left the port. Tile AMOs are counted in
-AMO only, and CHI operations in CHI_OP only.
+two cycles after its completion has left the port. An operation that
+executed before a chi_rst_ni is counted in CHI_OP although its completion is
+never sent. Tile AMOs are counted in AMO only, and CHI operations in CHI_OP
+only.
 
 The port logs a ChiRefused record for every refused request and for every
 request with poisoned write data. Its slice field is the port's slice, its

@@ -1012,7 +1012,9 @@ chi_txsactive_o        out  1      the port has transactions in progress
 Every input is sampled at the rising edge of clk_i, and every output is
 driven from a flop. chi_rst_ni is asserted asynchronously and released
 through two synchronizer stages. chi_node_id_i must not change while
-chi_rst_ni is high. The three ignored inputs may take any value.
+chi_rst_ni is high. The port does not act on the three inputs marked
+ignored, although the testbench checks the partner's FLITPEND against
+section B14.4.
 
 Flit formats
 ------------
@@ -1430,8 +1432,8 @@ port that still owes a response flit when its transmit link reaches STOP
 raises chi_txlinkactivereq_o again at once, but not before
 chi_rxlinkactiveack_o is low, and sends the flit once the link is in RUN.
 
-chi_txsactive_o is high in every cycle from the cycle after a protocol flit
-arrives at RXREQ up to the cycle in which the last response flit of every
+chi_txsactive_o is high in every cycle from the second cycle after a
+protocol flit arrives at RXREQ up to the cycle in which the last response flit of every
 request is at the pins and its last data flit has arrived, and it falls no
 later than 2 cycles after that. chi_rxsactive_i is ignored, and
 the port answers an activation at once in any case. The port raises

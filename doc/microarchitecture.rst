@@ -1458,22 +1458,47 @@ transmit  DEACTIVATE  txlinkactiveack is low, to STOP
 
 Four credit counters of 4 bits hold the credits on each channel. On the
 receive side they count the credits given to the partner and not yet used
-by a protocol flit or returned by a link flit. A REQ credit is given, one
-per cycle, only in receive RUN, while the REQ count is below 15 and while
-the valid tracker entries, the flit in the RXREQ input register and the REQ
-count add up to less than 32. The port's count of valid entries is a
-register updated with every allocation and release, so every REQ flit is
-counted exactly once, as a credit, in the input register or as an entry. A DAT
-credit is given whenever the DAT count is below 15 in receive RUN, so a
-credit used by a flit at the pins in cycle d is given back with LCRDV high
-in cycle d + 2. On the transmit side the counters hold the partner's credits. In
-transmit DEACTIVATE the link sends a link flit on each channel in every
-cycle in which it holds a credit there, and the port's flits wait.
+by a protocol flit or returned by a link flit. REQ credits are drawn from a
+pool of tracker entries that the port offers with one ``req_credit_i`` pulse
+per free entry, each entry once, and all 32 after chi_rst_ni. A REQ credit
+is sent, one per cycle, in receive RUN while the pool is not empty, the REQ
+count is below 15 and ``req_hold_i`` is low. Each credit takes one entry
+from the pool, and a ReqLCrdReturn link flit puts it back, so the pool and
+the outstanding credits never exceed the free entries and every REQ flit
+finds one. The port holds credits back with ``req_hold_i`` from the
+subsystem reset until the zeroing has ended. A DAT credit is sent whenever
+the DAT count is below 15 in receive RUN, so a credit used by a flit at the
+pins in cycle d is given back with LCRDV high in cycle d + 2. On the
+transmit side the counters hold the partner's credits. In transmit
+DEACTIVATE the link sends a link flit on each channel in every cycle in
+which it holds a credit there, and takes no flit from the port.
 
-The FLITPEND outputs are flops that are high while the transmit link is in
-RUN or DEACTIVATE. A flit reaches the pins no earlier than the second cycle
-in RUN, so every flit is announced one cycle ahead. TXSACTIVE is a flop set by a protocol flit in the RXREQ input register
-and cleared when the port reports no valid entry and no response owed.
+The FLITPEND outputs are registered copies of txlinkactiveack, so they are
+high in every cycle before a flit can be sent. TXSACTIVE is ``sactive_i``
+registered, and the port drives ``sactive_i`` from its valid entries and the
+request flit it is taking, so TXSACTIVE is high before the first response
+and until after the last one.
+
+========================================  =========  ==============================================
+signal                                    dir        meaning
+========================================  =========  ==============================================
+req_valid_o, req_o                        link>port  a protocol REQ flit, one cycle after it was at
+                                                     the pins, always taken
+rx_dat_valid_o, rx_dat_o                  link>port  a protocol DAT flit, likewise always taken
+req_credit_i                              port>link  one pulse per tracker entry offered for a REQ
+                                                     credit
+req_hold_i                                port>link  no REQ credit is sent while high
+rsp_valid_i, rsp_ready_o, rsp_i           port>link  a TXRSP flit, at the pins in the cycle after
+                                                     it is taken
+tx_dat_valid_i, tx_dat_ready_o, tx_dat_i  port>link  a TXDAT flit, likewise
+owed_i                                    port>link  the port owes flits, so the link activates the
+                                                     transmit link again
+sactive_i                                 port>link  the port has a transaction in progress
+========================================  =========  ==============================================
+
+The ready outputs depend on flops only. A REQ credit offered in cycle t can
+raise LCRDV in cycle t + 2, and a TXRSP or TXDAT credit that arrives in
+cycle t lets a flit reach the pins in cycle t + 3 at the earliest.
 
 Tracker
 -------

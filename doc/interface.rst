@@ -1013,8 +1013,7 @@ Every input is sampled at the rising edge of clk_i, and every output is
 driven from a flop. chi_rst_ni is asserted asynchronously and released
 through two synchronizer stages. chi_node_id_i must not change while
 chi_rst_ni is high. The port does not act on the three inputs marked
-ignored, although the testbench checks the partner's FLITPEND against
-section B14.4.
+ignored.
 
 Flit formats
 ------------

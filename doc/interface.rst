@@ -1352,7 +1352,9 @@ Order and completion
 --------------------
 
 Every request takes a tracker entry, 32 per port, in the order in which its
-flits arrive at RXREQ, which is the request order. DBIDResp and ReadReceipt
+flits arrive at RXREQ, which is the request order. It takes the
+lowest-numbered free entry, and holds it from its REQ flit until its last
+response flit has been sent and its last data flit has arrived. DBIDResp and ReadReceipt
 are sent at once. Requests then pass one issue point in request order, each
 once every data flit it needs has arrived (a request without data at once).
 An executed request enters the AMO unit there, and the others complete
@@ -1420,7 +1422,9 @@ RXDAT credit. The port never starts a deactivation on its own. Its outputs
 keep the order that section B14.6.3.4 requires. chi_rxlinkactiveack_o rises
 only while chi_txlinkactivereq_o is high or in the cycle in which it rises,
 and falls only while chi_txlinkactivereq_o is low. chi_txlinkactivereq_o
-rises only while chi_rxlinkactiveack_o and chi_txlinkactiveack_i are low.
+rises only while chi_rxlinkactiveack_o and chi_txlinkactiveack_i are low,
+and falls only while chi_rxlinkactiveack_o is high. Requests and data that
+arrive while the receive link is in DEACTIVATE are served as in RUN.
 An activation that the partner starts while the transmit link is still
 deactivating is therefore acknowledged once that link has reached STOP.
 
@@ -1512,6 +1516,55 @@ addr bits  meaning
 The AMO unit logs the ECC events of a CHI operation as ChiEccCorrected and
 ChiEccFatal, with the sync byte address and tile zero, where a tile's
 operation logs EccCorrected and EccFatal.
+
+Protocol model
+--------------
+
+The port's messages are modelled in Murphi, with 3 tracker entries, 2 REQ
+credits and one credit on each other channel, one tile operation on the
+same word, one deactivation by the partner and one pulse of each reset. The
+model's writer had to fix the points below, and this specification keeps
+them:
+
+* REQ credits go out only in receive RUN, outside the subsystem reset and
+  the zeroing after it, and never more than the free entries allow. DAT
+  credits are tied to nothing but their limit.
+* The four LINKACTIVE outputs keep the order of section B14.6.3.4, the
+  transmit link follows the receive link in both directions, only link
+  flits leave in transmit DEACTIVATE, and a port that owes responses
+  activates its transmit link again once both links are in STOP.
+* Requests and data that arrive during a deactivation are served.
+* A request takes the lowest-numbered free entry, and entries pass the
+  issue point strictly in request order, so an entry whose data is present
+  waits behind an older one whose data is not.
+* A completion leaves only after the operation's answer, the request's
+  DBIDResp and all its data, and it frees the entry.
+* The port takes an answer only for an entry that is waiting for one and
+  only with the generation that the operation carried.
+* Under rst_ni alone an entry whose operation has not executed completes
+  with NDERR after its DBIDResp and data, and one whose operation executed
+  completes normally. Under chi_rst_ni alone the operations already issued
+  still execute, and their answers are dropped.
+
+The model and this specification differ in two points. The model keeps one
+generation bit per entry, flipped at each allocation and cleared by rst_ni
+only, and it finds that such a bit fails once an entry can be freed and
+reused twice while an operation from before a chi_rst_ni still waits in the
+AMO unit. The port instead keeps one generation per reset, as described
+under port resets. No CHI operation waits inside the AMO unit, because the
+one waiting to enter stays in the port's issue register, which chi_rst_ni
+clears, and an operation the AMO unit has taken answers within 4 cycles.
+The port's first REQ credit after chi_rst_ni comes later than that. The
+model also completes with NDERR a request that arrives during the zeroing
+after rst_ni, where the port makes it wait and execute, as described under
+rst_ni alone at the port.
+
+The model leaves out cycle timing, FLITPEND and SACTIVE, the AMO unit's
+pipeline, bypass and ECC, and it has credits arrive in the cycle they are
+sent. Its operations are ReadNoSnp, a whole-word WriteNoSnpPtl and
+AtomicStore and AtomicLoad ADD on one word with values 0 to 3. Refused
+requests, ReadReceipt, direct transfers, DataSepResp, poison and DERR,
+Endian, wake modes and byte masks are not in it.
 
 Bounds
 ------

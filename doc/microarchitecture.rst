@@ -1532,8 +1532,9 @@ A slot holds the 16-byte half of the data flit that contains Addr, which
 covers the 16 bytes of an AtomicCompare and the word of every other
 request. An entry is free again once it has passed the issue point, its
 data flits have all arrived and its last response flit has been taken by
-the link. The next free entry is picked one cycle ahead by a priority tree
-over the free entries, so allocation takes no search in the decode cycle.
+the link. The lowest-numbered free entry is picked one cycle ahead by a
+priority tree over the free entries, so allocation takes no search in the
+decode cycle.
 
 Four queues of 32 entry indices keep the order of work. The order queue
 holds every entry in request order until it passes the issue point. The
@@ -1588,7 +1589,8 @@ byte is issued with size64 set and writes nothing. The wake mode comes from
 the alias for every executed request except ReadNoSnp.
 
 An answer of the AMO unit arrives with its tag. The port drops it when the
-generation differs from its own, and otherwise moves the entry's value into
+generation differs from its own or the entry is not waiting for an answer,
+and otherwise moves the entry's value into
 the data queue (old value moved back to the lanes of Addr) or marks the
 entry's Comp as due in the response queue, with RespErr DERR when the
 answer reports an uncorrectable error. A killed entry that was issued and

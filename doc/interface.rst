@@ -1351,11 +1351,11 @@ requester and are taken like any other.
 Order and completion
 --------------------
 
-Every request takes a tracker entry, 32 per port, in the order in which its
-flits arrive at RXREQ, which is the request order. It takes the
+Every request takes a tracker entry, 32 per port, in the order in which the
+REQ flits arrive at RXREQ, which is the request order. It takes the
 lowest-numbered free entry, and holds it from its REQ flit until its last
-response flit has been sent and its last data flit has arrived. DBIDResp and ReadReceipt
-are sent at once. Requests then pass one issue point in request order, each
+response flit has been sent and its last data flit has arrived. DBIDResp
+and ReadReceipt are sent at once. Requests then pass one issue point in request order, each
 once every data flit it needs has arrived (a request without data at once).
 An executed request enters the AMO unit there, and the others complete
 there. The serial order at a word therefore follows the request order, even

@@ -1311,11 +1311,16 @@ them, whatever data their opcode carries elsewhere.
 A double-bit error in the word leaves it unchanged, writes nothing and wakes
 nobody, exactly as for a tile's AMO. An operation that follows on the same
 word before the failed one would have written it fails the same way.
-CompData then carries RespErr DERR, zero data and Poison bit Addr[4:3]
-set, and Comp carries DERR. A single-bit error is corrected and written back, and the
-request completes normally. The word keeps answering DERR until the next
-rst_ni, because nothing rewrites it, not even a WriteNoSnpPtl with every
-byte enabled.
+A ReadNoSnp of such a word gets CompData with RespErr DERR, zero data and
+Poison bit Addr[4:3] set. An atomic or a WriteNoSnpPtl has not completed,
+so its completion carries NDERR, as the AMBA CHI Architecture
+Specification, Issue F.b, section B9.1.4.4 requires of an atomic that is
+not able to complete: CompData with NDERR, zero data and the same Poison
+bit for AtomicLoad, AtomicSwap and AtomicCompare, and Comp with NDERR for
+AtomicStore and WriteNoSnpPtl. A single-bit error is corrected and written
+back, and the request completes normally. The word keeps failing until the
+next rst_ni, because nothing rewrites it, not even a WriteNoSnpPtl with
+every byte enabled.
 
 Write data counts as poisoned when a data flit of the request has RespErr
 DERR or NDERR, when a Poison bit is set for a 64-bit chunk that holds a byte
@@ -1492,8 +1497,8 @@ Counters and error records
 --------------------------
 
 Each slice counts its CHI requests in CHI_OP and CHI_ERR (see the APB
-registers). CHI_OP counts the requests executed in the AMO unit, whether
-they complete with OK or DERR. CHI_ERR counts the requests whose completion
+registers). CHI_OP counts the requests that reached the AMO unit, whether
+they complete with OK or with an error from an uncorrectable word. CHI_ERR counts the requests whose completion
 carries DERR or NDERR, once per request. Both count a request no later than
 two cycles after its completion has left the port. An operation that
 executed before a chi_rst_ni is counted in CHI_OP although its completion is

@@ -1592,8 +1592,9 @@ An answer of the AMO unit arrives with its tag. The port drops it when the
 generation differs from its own or the entry is not waiting for an answer,
 and otherwise moves the entry's value into
 the data queue (old value moved back to the lanes of Addr) or marks the
-entry's Comp as due in the response queue, with RespErr DERR when the
-answer reports an uncorrectable error. A killed entry that was issued and
+entry's Comp as due in the response queue. An answer that reports an
+uncorrectable error gives RespErr DERR to a ReadNoSnp and NDERR to every
+other operation, which did not complete. A killed entry that was issued and
 has no answer yet completes when it is killed, because the AMO unit's reset
 has lost the answer.
 

@@ -102,9 +102,11 @@ package cmg_chi_pkg;
   // request opcodes
   localparam logic [ChiReqOpcodeW-1:0] ReqLCrdReturn = 7'h00;
   localparam logic [ChiReqOpcodeW-1:0] ReqReadNoSnp = 7'h04;
+  localparam logic [ChiReqOpcodeW-1:0] ReqPCrdReturn = 7'h05;
   localparam logic [ChiReqOpcodeW-1:0] ReqCleanShared = 7'h08;
   localparam logic [ChiReqOpcodeW-1:0] ReqCleanInvalid = 7'h09;
   localparam logic [ChiReqOpcodeW-1:0] ReqMakeInvalid = 7'h0A;
+  localparam logic [ChiReqOpcodeW-1:0] ReqReadNoSnpSep = 7'h11;
   localparam logic [ChiReqOpcodeW-1:0] ReqCleanSharedPersistSep = 7'h13;
   localparam logic [ChiReqOpcodeW-1:0] ReqWriteNoSnpPtl = 7'h1C;
   localparam logic [ChiReqOpcodeW-1:0] ReqWriteNoSnpFull = 7'h1D;
@@ -113,7 +115,18 @@ package cmg_chi_pkg;
   localparam logic [ChiReqOpcodeW-1:0] ReqAtomicLoad = 7'h30;
   localparam logic [ChiReqOpcodeW-1:0] ReqAtomicSwap = 7'h38;
   localparam logic [ChiReqOpcodeW-1:0] ReqAtomicCompare = 7'h39;
+  localparam logic [ChiReqOpcodeW-1:0] ReqPrefetchTgt = 7'h3A;
+  localparam logic [ChiReqOpcodeW-1:0] ReqWriteNoSnpZero = 7'h44;
   localparam logic [ChiReqOpcodeW-1:0] ReqCleanInvalidPoPA = 7'h4D;
+  localparam logic [ChiReqOpcodeW-1:0] ReqWriteNoSnpDef = 7'h4E;
+  localparam logic [ChiReqOpcodeW-1:0] ReqWriteNoSnpFullCleanSh = 7'h50;
+  localparam logic [ChiReqOpcodeW-1:0] ReqWriteNoSnpFullCleanInv = 7'h51;
+  localparam logic [ChiReqOpcodeW-1:0] ReqWriteNoSnpFullCleanShPerSep = 7'h52;
+  localparam logic [ChiReqOpcodeW-1:0] ReqWriteNoSnpPtlCleanSh = 7'h60;
+  localparam logic [ChiReqOpcodeW-1:0] ReqWriteNoSnpPtlCleanInv = 7'h61;
+  localparam logic [ChiReqOpcodeW-1:0] ReqWriteNoSnpPtlCleanShPerSep = 7'h62;
+  localparam logic [ChiReqOpcodeW-1:0] ReqWriteNoSnpPtlCleanInvPoPA = 7'h70;
+  localparam logic [ChiReqOpcodeW-1:0] ReqWriteNoSnpFullCleanInvPoPA = 7'h71;
 
   // AtomicStore and AtomicLoad operation in opcode bits [2:0]
   localparam logic [2:0] AtomicAdd = 3'd0;
@@ -130,13 +143,15 @@ package cmg_chi_pkg;
   localparam logic [ChiRspOpcodeW-1:0] RspComp = 5'h04;
   localparam logic [ChiRspOpcodeW-1:0] RspDBIDResp = 5'h06;
   localparam logic [ChiRspOpcodeW-1:0] RspReadReceipt = 5'h08;
+  localparam logic [ChiRspOpcodeW-1:0] RspPersist = 5'h0C;
+  localparam logic [ChiRspOpcodeW-1:0] RspCompCMO = 5'h14;
 
   // data opcodes
   localparam logic [ChiDatOpcodeW-1:0] DatLCrdReturn = 4'h0;
   localparam logic [ChiDatOpcodeW-1:0] DatNonCopyBackWriteData = 4'h3;
   localparam logic [ChiDatOpcodeW-1:0] DatCompData = 4'h4;
   localparam logic [ChiDatOpcodeW-1:0] DatWriteDataCancel = 4'h7;
-  localparam logic [ChiDatOpcodeW-1:0] DatNCBWrDataCompAck = 4'hC;
+  localparam logic [ChiDatOpcodeW-1:0] DatDataSepResp = 4'hB;
 
   // RespErr
   localparam logic [ChiRespErrW-1:0] RespErrOk = 2'b00;

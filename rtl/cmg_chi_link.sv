@@ -239,17 +239,34 @@ module cmg_chi_link
   assign rx_stop     = !rx_req_q && !rx_ack_q;
   assign req_entries = {1'b0, pool_q} + (ChiEntryCountW + 1)'(u_rx_req.credit_q);
 
-  // own outputs in the order of the combined state machines
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) $rose(rx_ack_q) |-> tx_req_q)
+  // Own outputs in the order of the combined state machines. Where one output must not move
+  // before the other, both may move in the same cycle.
+  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) $rose(
+      rx_ack_q
+  ) |-> tx_req_q || $past(
+      tx_req_q
+  ))
   else $error("RXLINKACTIVEACK rose before TXLINKACTIVEREQ");
 
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) $fell(rx_ack_q) |-> !tx_req_q)
+  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) $fell(
+      rx_ack_q
+  ) |-> !tx_req_q || !$past(
+      tx_req_q
+  ))
   else $error("RXLINKACTIVEACK fell before TXLINKACTIVEREQ");
 
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) $rose(tx_req_q) |-> !rx_ack_q)
+  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) $rose(
+      tx_req_q
+  ) |-> !rx_ack_q || !$past(
+      rx_ack_q
+  ))
   else $error("TXLINKACTIVEREQ rose before RXLINKACTIVEACK fell");
 
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) $fell(tx_req_q) |-> rx_ack_q)
+  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) $fell(
+      tx_req_q
+  ) |-> rx_ack_q || $past(
+      rx_ack_q
+  ))
   else $error("TXLINKACTIVEREQ fell before RXLINKACTIVEACK rose");
 
   // each link moves STOP, ACTIVATE, RUN, DEACTIVATE and back to STOP

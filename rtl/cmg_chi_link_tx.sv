@@ -96,6 +96,9 @@ module cmg_chi_link_tx
   assert property (@(posedge clk_i) disable iff (!rst_ni) send |-> pend_q)
   else $error("flit sent without FLITPEND in the cycle before");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) deactivate_i && credit_q != '0 |-> send)
+  else $error("credit kept in DEACTIVATE");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(run_i && deactivate_i))
   else $error("transmit link in RUN and DEACTIVATE at once");
 

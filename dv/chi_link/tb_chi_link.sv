@@ -129,6 +129,7 @@ module tb_chi_link;
   int credit_percent;  // chance per cycle that the partner gives a credit
   int late_credit_percent;  // chance of a credit in the partner's first DEACTIVATE cycle
   int tracker_size;  // tracker entries the port offers
+  int reset_tracker_size;  // tracker entries the port offers after the next reset
   int free_delay;  // longest cycles a tracker entry stays taken
   int hold_percent;  // chance per cycle that the port holds request credits
   int present_percent;  // chance per cycle that the port presents a queued flit
@@ -598,6 +599,7 @@ module tb_chi_link;
     partner_deactivate_seen = 1'b0;
     partner_rx_deactivate_seen = 1'b0;
     entries_busy = 0;
+    tracker_size = reset_tracker_size;
     offers_owed = tracker_size;
     last_rsp_pend = 1'b0;
     last_dat_pend = 1'b0;
@@ -694,6 +696,93 @@ module tb_chi_link;
     last_sactive <= sactive;
     last_chi_rst_n <= chi_rst_n;
   end
+
+  // The properties of the formal proof, on the partner of this bench. Counts are taken
+  // where the proof takes them: a partner counts a credit at the edge after LCRDV and drops
+  // it at the edge where it drives the flit.
+  logic checking;
+  assign checking = chi_rst_n && reset_left == 0;
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   int'(u_dut.u_rx_req.credit_q) == partner_req_credits + int'(rxreq_flitv)
+                   + int'(u_dut.u_rx_req.flitv_q) + int'(u_dut.u_rx_req.lcrdv_q))
+  else fail("request credits at the port and the partner do not add up");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   int'(u_dut.u_rx_dat.credit_q) == partner_dat_credits + int'(rxdat_flitv)
+                   + int'(u_dut.u_rx_dat.flitv_q) + int'(u_dut.u_rx_dat.lcrdv_q))
+  else fail("write data credits at the port and the partner do not add up");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   partner_rsp_out == int'(u_dut.u_tx_rsp.credit_q) + int'(txrsp_flitv)
+                   + int'(u_dut.u_tx_rsp.lcrdv_q) + int'(txrsp_lcrdv))
+  else fail("response credits at the port and the partner do not add up");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   partner_dat_out == int'(u_dut.u_tx_dat.credit_q) + int'(txdat_flitv)
+                   + int'(u_dut.u_tx_dat.lcrdv_q) + int'(txdat_lcrdv))
+  else fail("read data credits at the port and the partner do not add up");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   partner_req_credits <= MaxCredits && partner_dat_credits <= MaxCredits
+                   && partner_rsp_out <= MaxCredits && partner_dat_out <= MaxCredits)
+  else fail("more than 15 credits on a channel");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   int'(u_dut.pool_q) + int'(u_dut.u_rx_req.credit_q) + entries_busy + offers_owed
+                   + int'(req_credit) == tracker_size)
+  else fail("request credits and offered tracker entries do not add up");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   !u_dut.rx_req_q && !u_dut.rx_ack_q |->
+                   partner_req_credits == 0 && partner_dat_credits == 0)
+  else fail("receive link stopped with credits at the partner");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   rxreq_flitv && rxreq_flit.opcode != '0 |=> req_valid && req_flit == $past(
+      rxreq_flit
+  ))
+  else fail("request lost or changed on its way to the port");
+
+  assert property (@(posedge clk) disable iff (!checking) req_valid |-> $past(
+      rxreq_flitv && rxreq_flit.opcode != '0
+  ))
+  else fail("request at the port that the partner never sent");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   rxdat_flitv && rxdat_flit.opcode != '0 |=> rx_dat_valid && rx_dat_flit == $past(
+      rxdat_flit
+  ))
+  else fail("write data lost or changed on its way to the port");
+
+  assert property (@(posedge clk) disable iff (!checking) rx_dat_valid |-> $past(
+      rxdat_flitv && rxdat_flit.opcode != '0
+  ))
+  else fail("write data at the port that the partner never sent");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   rsp_valid && rsp_ready |=> txrsp_flitv && txrsp_flit == $past(
+      rsp_flit
+  ))
+  else fail("response lost or changed on its way to the partner");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   txrsp_flitv && txrsp_flit.opcode != '0 |-> $past(
+      rsp_valid && rsp_ready
+  ))
+  else fail("response at the partner that the port never sent");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   tx_dat_valid && tx_dat_ready |=> txdat_flitv && txdat_flit == $past(
+      tx_dat_flit
+  ))
+  else fail("read data lost or changed on its way to the partner");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   txdat_flitv && txdat_flit.opcode != '0 |-> $past(
+      tx_dat_valid && tx_dat_ready
+  ))
+  else fail("read data at the partner that the port never sent");
 
   // test helpers
 
@@ -802,7 +891,7 @@ module tb_chi_link;
     partner_up = 1'b1;
     credit_limit = 1;
     credit_percent = 5;
-    tracker_size = 3;
+    reset_tracker_size = 3;
     start_reset(2);
     free_delay   = 40;
     hold_percent = 30;
@@ -914,7 +1003,7 @@ module tb_chi_link;
     credit_limit = MaxCredits;
     credit_percent = 60;
     late_credit_percent = 10;
-    tracker_size = TrackerEntries;
+    reset_tracker_size = TrackerEntries;
     free_delay = 20;
     hold_percent = 0;
     present_percent = 80;

@@ -784,6 +784,26 @@ module tb_chi_link;
   ))
   else fail("read data at the partner that the port never sent");
 
+  // latencies that the port relies on
+  assert property (@(posedge clk) disable iff (!checking)
+                   rx_link_req && !last_rx_link_req && !rx_link_ack && !tx_link_req && !tx_link_ack
+                   |=> ##1 tx_link_req && rx_link_ack)
+  else fail("link not acknowledged exactly two cycles after RXLINKACTIVEREQ");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   owed && !rx_link_req && !rx_link_ack && !tx_link_req && !tx_link_ack
+                   && !last_tx_link_ack |=> tx_link_req)
+  else fail("owed responses did not raise TXLINKACTIVEREQ in the next cycle");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   !rx_link_req && last_rx_link_req && rx_link_ack && tx_link_req && tx_link_ack
+                   |=> tx_link_req ##1 !tx_link_req)
+  else fail("TXLINKACTIVEREQ did not fall exactly two cycles after RXLINKACTIVEREQ");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   tx_link_ack |=> txrsp_flitpend && txdat_flitpend)
+  else fail("FLITPEND low in the cycle after TXLINKACTIVEACK");
+
   // test helpers
 
   function automatic bit all_delivered();

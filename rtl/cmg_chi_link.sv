@@ -56,30 +56,30 @@ module cmg_chi_link
 
   localparam logic [ChiEntryCountW-1:0] TrackerEntries = ChiEntryCountW'(ChiTrackerEntries);
 
-  logic                      rx_req_q;
-  logic                      rx_ack_q;
-  logic                      rx_ack_d;
-  logic                      tx_req_q;
-  logic                      tx_req_d;
-  logic                      tx_ack_q;
-  logic                      rx_run;
-  logic                      rx_deactivate;
-  logic                      tx_stop;
-  logic                      tx_run;
-  logic                      tx_deactivate;
-  logic                      rx_idle;
-  logic                      req_idle;
-  logic                      rx_dat_idle;
-  logic                      rsp_idle;
-  logic                      tx_dat_idle;
-  logic                      req_grant;
-  logic                      req_issue;
-  logic                      req_return;
-  logic                      rx_dat_issue;
-  logic                      rx_dat_return;
-  logic [ChiEntryCountW-1:0] pool_q;
-  logic                      tx_sactive_q;
-  logic                      rx_sactive_q;
+  logic                                     rx_req_q;
+  logic                                     rx_ack_q;
+  logic                                     rx_ack_d;
+  logic                                     tx_req_q;
+  logic                                     tx_req_d;
+  logic                                     tx_ack_q;
+  cmg_chi_link_state_e                      rx_state;
+  cmg_chi_link_state_e                      tx_state;
+  logic                                     rx_run;
+  logic                                     tx_run;
+  logic                                     tx_deactivate;
+  logic                                     rx_idle;
+  logic                                     req_idle;
+  logic                                     rx_dat_idle;
+  logic                                     rsp_idle;
+  logic                                     tx_dat_idle;
+  logic                                     req_grant;
+  logic                                     req_issue;
+  logic                                     req_return;
+  logic                                     rx_dat_issue;
+  logic                                     rx_dat_return;
+  logic                [ChiEntryCountW-1:0] pool_q;
+  logic                                     tx_sactive_q;
+  logic                                     rx_sactive_q;
 
   // link handshake pins
   always_ff @(posedge clk_i or negedge chi_rst_ni) begin
@@ -100,11 +100,11 @@ module cmg_chi_link
   assign tx_sactive_o  = tx_sactive_q;
 
   // link states
-  assign rx_run        = rx_req_q && rx_ack_q;
-  assign rx_deactivate = !rx_req_q && rx_ack_q;
-  assign tx_stop       = !tx_req_q && !tx_ack_q;
-  assign tx_run        = tx_req_q && tx_ack_q;
-  assign tx_deactivate = !tx_req_q && tx_ack_q;
+  assign rx_state      = cmg_chi_link_state_e'({rx_req_q, rx_ack_q});
+  assign tx_state      = cmg_chi_link_state_e'({tx_req_q, tx_ack_q});
+  assign rx_run        = rx_state == LinkRun;
+  assign tx_run        = tx_state == LinkRun;
+  assign tx_deactivate = tx_state == LinkDeactivate;
   assign rx_idle       = req_idle && rx_dat_idle;
 
   // The transmit link follows the receive link down and comes up with it or for owed
@@ -112,20 +112,20 @@ module cmg_chi_link
   // while it is high, and RXLINKACTIVEACK moves only with or after TXLINKACTIVEREQ.
   always_comb begin
     tx_req_d = tx_req_q;
-    if (tx_stop && !rx_ack_q && (rx_req_q || owed_i)) begin
+    if (tx_state == LinkStop && !rx_ack_q && (rx_req_q || owed_i)) begin
       tx_req_d = 1'b1;
     end
-    if (tx_run && rx_deactivate) begin
+    if (tx_state == LinkRun && rx_state == LinkDeactivate) begin
       tx_req_d = 1'b0;
     end
   end
 
   always_comb begin
     rx_ack_d = rx_ack_q;
-    if (!rx_ack_q && rx_req_q && tx_req_d) begin
+    if (rx_state == LinkActivate && tx_req_d) begin
       rx_ack_d = 1'b1;
     end
-    if (rx_deactivate && !tx_req_q && rx_idle) begin
+    if (rx_state == LinkDeactivate && !tx_req_q && rx_idle) begin
       rx_ack_d = 1'b0;
     end
   end
@@ -233,10 +233,8 @@ module cmg_chi_link
 
   // assertions
 `ifndef SYNTHESIS
-  logic rx_stop;
   logic [ChiEntryCountW:0] req_entries;
 
-  assign rx_stop     = !rx_req_q && !rx_ack_q;
   assign req_entries = {1'b0, pool_q} + (ChiEntryCountW + 1)'(u_rx_req.credit_q);
 
   // Own outputs in the order of the combined state machines. Where one output must not move
@@ -269,41 +267,31 @@ module cmg_chi_link
   ))
   else $error("TXLINKACTIVEREQ fell before RXLINKACTIVEACK rose");
 
-  // each link moves STOP, ACTIVATE, RUN, DEACTIVATE and back to STOP
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) $rose(tx_req_q) |-> $past(tx_stop))
-  else $error("transmit link activated outside STOP");
-
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) $fell(tx_req_q) |-> $past(tx_run))
-  else $error("transmit link deactivated outside RUN");
-
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) $rose(tx_ack_q) |-> $past(tx_req_q))
-  else $error("partner acknowledged a transmit link that was not activating");
-
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) $fell(tx_ack_q) |-> !$past(tx_req_q))
-  else $error("partner dropped the acknowledge of a running transmit link");
-
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) $rose(rx_ack_q) |-> $past(rx_req_q))
-  else $error("receive link acknowledged outside ACTIVATE");
-
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) $fell(
-      rx_ack_q
-  ) |-> $past(
-      rx_deactivate && rx_idle
+  // each link moves STOP, ACTIVATE, RUN, DEACTIVATE and back to STOP, one step at a time
+  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) rx_state != $past(
+      rx_state
+  ) |-> rx_state == cmg_chi_link_next(
+      $past(rx_state)
   ))
-  else $error("receive link stopped outside DEACTIVATE or with credits out");
+  else $error("receive link moved to %s out of turn", rx_state.name());
 
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) $rose(rx_req_q) |-> $past(!rx_ack_q))
-  else $error("partner activated a receive link that was not stopped");
+  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) tx_state != $past(
+      tx_state
+  ) |-> tx_state == cmg_chi_link_next(
+      $past(tx_state)
+  ))
+  else $error("transmit link moved to %s out of turn", tx_state.name());
 
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) $fell(rx_req_q) |-> $past(rx_ack_q))
-  else $error("partner deactivated a receive link that was not running");
-
-  // every credit home in STOP
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) rx_stop |-> rx_idle)
+  // every credit home before STOP
+  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) $fell(rx_ack_q) |-> $past(rx_idle))
   else $error("receive link stopped with credits out");
 
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) tx_stop |-> rsp_idle && tx_dat_idle)
-  else $error("transmit link stopped with credits held");
+  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) rx_state == LinkStop |-> rx_idle)
+  else $error("receive link in STOP with credits out");
+
+  assert property (@(posedge clk_i) disable iff (!chi_rst_ni)
+                   tx_state == LinkStop |-> rsp_idle && tx_dat_idle)
+  else $error("transmit link in STOP with credits held");
 
   // request credits only against tracker entries
   assert property (@(posedge clk_i) disable iff (!chi_rst_ni) req_entries <= (ChiEntryCountW + 1)'(

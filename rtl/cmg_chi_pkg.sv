@@ -23,6 +23,23 @@ package cmg_chi_pkg;
   localparam int unsigned ChiTrackerEntries = 32;
   localparam int unsigned ChiEntryCountW = 6;
 
+  // link state of one direction, as {LINKACTIVEREQ, LINKACTIVEACK}
+  typedef enum logic [1:0] {
+    LinkStop       = 2'b00,
+    LinkDeactivate = 2'b01,
+    LinkActivate   = 2'b10,
+    LinkRun        = 2'b11
+  } cmg_chi_link_state_e;
+
+  function automatic cmg_chi_link_state_e cmg_chi_link_next(cmg_chi_link_state_e state);
+    case (state)
+      LinkStop: return LinkActivate;
+      LinkActivate: return LinkRun;
+      LinkRun: return LinkDeactivate;
+      default: return LinkStop;
+    endcase
+  endfunction
+
   // Fields are listed from the top bit down, so that QoS sits at bit 0 as in the flit tables.
   // Where CHI overlays several fields on one, the field carries the name that the port reads.
 

@@ -276,17 +276,23 @@ module chi_link_formal
     tx_dat_taken_flit_q <= port_dat_flit_q;
   end
 
-  // handshake outputs of the cycle before
-  logic tx_link_req_q;
-  logic rx_link_ack_q;
+  // handshake outputs and link states of the cycle before
+  logic                tx_link_req_q;
+  logic                rx_link_ack_q;
+  cmg_chi_link_state_e rx_state_q;
+  cmg_chi_link_state_e tx_state_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tx_link_req_q <= 1'b0;
       rx_link_ack_q <= 1'b0;
+      rx_state_q    <= LinkStop;
+      tx_state_q    <= LinkStop;
     end else begin
       tx_link_req_q <= tx_link_req;
       rx_link_ack_q <= rx_link_ack;
+      rx_state_q    <= u_link.rx_state;
+      tx_state_q    <= u_link.tx_state;
     end
   end
 
@@ -295,9 +301,9 @@ module chi_link_formal
   logic tx_stop;
   logic tx_deactivate;
 
-  assign rx_stop       = !u_link.rx_req_q && !u_link.rx_ack_q;
-  assign tx_stop       = !u_link.tx_req_q && !u_link.tx_ack_q;
-  assign tx_deactivate = !u_link.tx_req_q && u_link.tx_ack_q;
+  assign rx_stop       = u_link.rx_state == LinkStop;
+  assign tx_stop       = u_link.tx_state == LinkStop;
+  assign tx_deactivate = u_link.tx_state == LinkDeactivate;
 
   always_comb begin
     if (rst_ni && !first_q) begin
@@ -357,6 +363,10 @@ module chi_link_formal
       // supporting invariants for the induction step
       assert (!port_rsp_valid_q || port_rsp_flit_q.opcode != '0);
       assert (!port_dat_valid_q || port_dat_flit_q.opcode != '0);
+
+      // each link moves one step at a time through STOP, ACTIVATE, RUN and DEACTIVATE
+      assert (u_link.rx_state == rx_state_q || u_link.rx_state == cmg_chi_link_next(rx_state_q));
+      assert (u_link.tx_state == tx_state_q || u_link.tx_state == cmg_chi_link_next(tx_state_q));
 
       // own handshake outputs in the order of the combined state machines
       assert (!(rx_link_ack && !rx_link_ack_q) || tx_link_req || tx_link_req_q);

@@ -19,9 +19,9 @@ package cmg_chi_pkg;
 
   // link layer
   localparam int unsigned ChiMaxCredits = 15;
-  localparam int unsigned ChiCreditW = 4;
+  localparam int unsigned ChiCreditW = $clog2(ChiMaxCredits + 1);
   localparam int unsigned ChiTrackerEntries = 32;
-  localparam int unsigned ChiEntryCountW = 6;
+  localparam int unsigned ChiEntryCountW = $clog2(ChiTrackerEntries + 1);
 
   // link state of one direction, as {LINKACTIVEREQ, LINKACTIVEACK}
   typedef enum logic [1:0] {

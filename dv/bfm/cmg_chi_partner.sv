@@ -11,9 +11,12 @@ package cmg_chi_partner_pkg;
   // REQ opcodes
   localparam logic [6:0] ReqLinkFlit = 7'h00;
   localparam logic [6:0] ReqReadNoSnp = 7'h04;
+  localparam logic [6:0] ReqPcrdReturn = 7'h05;
   localparam logic [6:0] ReqCleanShared = 7'h08;
   localparam logic [6:0] ReqCleanInvalid = 7'h09;
   localparam logic [6:0] ReqMakeInvalid = 7'h0a;
+  localparam logic [6:0] ReqReadNoSnpSep = 7'h11;
+  localparam logic [6:0] ReqCleanSharedPersistSep = 7'h13;
   localparam logic [6:0] ReqWriteNoSnpPtl = 7'h1c;
   localparam logic [6:0] ReqWriteNoSnpFull = 7'h1d;
   localparam logic [6:0] ReqCleanSharedPersist = 7'h27;
@@ -21,7 +24,18 @@ package cmg_chi_partner_pkg;
   localparam logic [6:0] ReqAtomicLoad = 7'h30;
   localparam logic [6:0] ReqAtomicSwap = 7'h38;
   localparam logic [6:0] ReqAtomicCompare = 7'h39;
+  localparam logic [6:0] ReqPrefetchTgt = 7'h3a;
+  localparam logic [6:0] ReqWriteNoSnpZero = 7'h44;
   localparam logic [6:0] ReqCleanInvalidPoPA = 7'h4d;
+  localparam logic [6:0] ReqWriteNoSnpDef = 7'h4e;
+  localparam logic [6:0] ReqWriteNoSnpFullCleanSh = 7'h50;
+  localparam logic [6:0] ReqWriteNoSnpFullCleanInv = 7'h51;
+  localparam logic [6:0] ReqWriteNoSnpFullCleanShPerSep = 7'h52;
+  localparam logic [6:0] ReqWriteNoSnpPtlCleanSh = 7'h60;
+  localparam logic [6:0] ReqWriteNoSnpPtlCleanInv = 7'h61;
+  localparam logic [6:0] ReqWriteNoSnpPtlCleanShPerSep = 7'h62;
+  localparam logic [6:0] ReqWriteNoSnpPtlCleanInvPoPA = 7'h70;
+  localparam logic [6:0] ReqWriteNoSnpFullCleanInvPoPA = 7'h71;
 
   // RSP opcodes
   localparam logic [4:0] RspLinkFlit = 5'h00;
@@ -31,7 +45,9 @@ package cmg_chi_partner_pkg;
   localparam logic [4:0] RspDbidResp = 5'h06;
   localparam logic [4:0] RspPcrdGrant = 5'h07;
   localparam logic [4:0] RspReadReceipt = 5'h08;
+  localparam logic [4:0] RspPersist = 5'h0c;
   localparam logic [4:0] RspDbidRespOrd = 5'h0e;
+  localparam logic [4:0] RspCompCmo = 5'h14;
 
   // DAT opcodes
   localparam logic [3:0] DatLinkFlit = 4'h0;
@@ -77,6 +93,7 @@ package cmg_chi_partner_pkg;
     logic                       do_dwt;
     logic                       excl;
     logic [3:0]                 mem_attr;
+    logic [7:0]                 group_id;
     logic [3:0]                 qos;
     logic [1:0]                 tag_op;
     logic                       trace_tag;
@@ -86,6 +103,7 @@ package cmg_chi_partner_pkg;
     logic [1:0][ChiPoisonW-1:0] poison;
     logic [1:0]                 data_resp_err;
     bit                         reverse;
+    bit                         cancel;
     bit                         hold_data;
     int unsigned                data_delay;
     // responses the partner waits for
@@ -94,6 +112,9 @@ package cmg_chi_partner_pkg;
     bit                         expect_comp;
     int unsigned                read_flits;
     bit                         expect_receipt;
+    bit                         expect_comp_cmo;
+    bit                         expect_persist;
+    bit                         read_sep;
   } chi_request_t;
 
   typedef struct {
@@ -111,6 +132,12 @@ package cmg_chi_partner_pkg;
     logic [1:0]                 comp_resp_err;
     logic [2:0]                 comp_resp;
     longint unsigned            comp_cycle;
+    int unsigned                comp_cmo_count;
+    logic [1:0]                 comp_cmo_resp_err;
+    longint unsigned            comp_cmo_cycle;
+    int unsigned                persist_count;
+    logic [1:0]                 persist_resp_err;
+    longint unsigned            persist_cycle;
     int unsigned                read_count;
     logic [1:0]                 read_seen;
     logic [1:0][ChiDataW-1:0]   read_data;
@@ -165,11 +192,25 @@ package cmg_chi_partner_pkg;
         opcode == ReqAtomicSwap || opcode == ReqAtomicCompare;
   endfunction
 
+  function automatic bit is_combined_write(logic [6:0] opcode);
+    return opcode inside {ReqWriteNoSnpFullCleanSh, ReqWriteNoSnpFullCleanInv,
+                          ReqWriteNoSnpFullCleanShPerSep, ReqWriteNoSnpPtlCleanSh,
+                          ReqWriteNoSnpPtlCleanInv, ReqWriteNoSnpPtlCleanShPerSep,
+                          ReqWriteNoSnpPtlCleanInvPoPA, ReqWriteNoSnpFullCleanInvPoPA};
+  endfunction
+
   function automatic string opcode_name(logic [6:0] opcode);
+    if (is_combined_write(opcode)) return $sformatf("combined write 0x%02h", opcode);
     if (opcode[6:3] == 4'b0101) return $sformatf("AtomicStore.%0d", opcode[2:0]);
     if (opcode[6:3] == 4'b0110) return $sformatf("AtomicLoad.%0d", opcode[2:0]);
     case (opcode)
       ReqReadNoSnp: return "ReadNoSnp";
+      ReqReadNoSnpSep: return "ReadNoSnpSep";
+      ReqCleanSharedPersistSep: return "CleanSharedPersistSep";
+      ReqPcrdReturn: return "PCrdReturn";
+      ReqPrefetchTgt: return "PrefetchTgt";
+      ReqWriteNoSnpZero: return "WriteNoSnpZero";
+      ReqWriteNoSnpDef: return "WriteNoSnpDef";
       ReqWriteNoSnpPtl: return "WriteNoSnpPtl";
       ReqWriteNoSnpFull: return "WriteNoSnpFull";
       ReqAtomicSwap: return "AtomicSwap";
@@ -473,6 +514,7 @@ module cmg_chi_partner
     request.do_dwt = 1'b0;
     request.excl = 1'b0;
     request.mem_attr = MemAttrDevice;
+    request.group_id = '0;
     request.qos = '0;
     request.tag_op = '0;
     request.trace_tag = 1'b0;
@@ -481,6 +523,7 @@ module cmg_chi_partner
     request.poison = '0;
     request.data_resp_err = RespErrOk;
     request.reverse = 1'b0;
+    request.cancel = 1'b0;
     request.hold_data = 1'b0;
     request.data_delay = 0;
     set_flow(request);
@@ -495,13 +538,32 @@ module cmg_chi_partner
     request.expect_comp = 1'b0;
     request.read_flits = 0;
     request.expect_receipt = 1'b0;
-    if (request.opcode == ReqReadNoSnp) begin
+    request.expect_comp_cmo = 1'b0;
+    request.expect_persist = 1'b0;
+    request.read_sep = 1'b0;
+    if (request.opcode == ReqReadNoSnp || request.opcode == ReqReadNoSnpSep) begin
       request.read_flits = line_flits;
       request.expect_receipt = request.order != 2'b00;
-    end else if (request.opcode == ReqWriteNoSnpPtl || request.opcode == ReqWriteNoSnpFull) begin
+      request.read_sep = request.opcode == ReqReadNoSnpSep;
+    end else if (request.opcode == ReqWriteNoSnpPtl || request.opcode == ReqWriteNoSnpFull ||
+                 request.opcode == ReqWriteNoSnpDef || is_combined_write(
+            request.opcode
+        )) begin
       request.expect_dbid = 1'b1;
-      request.write_flits = request.opcode == ReqWriteNoSnpFull ? 2 : line_flits;
+      request.write_flits = request.opcode == ReqWriteNoSnpPtl || request.opcode[6:4] == 3'b110 ||
+          request.opcode == ReqWriteNoSnpPtlCleanInvPoPA ? line_flits : 2;
       request.expect_comp = 1'b1;
+      request.expect_comp_cmo = is_combined_write(request.opcode);
+      request.expect_persist = request.opcode == ReqWriteNoSnpFullCleanShPerSep ||
+          request.opcode == ReqWriteNoSnpPtlCleanShPerSep;
+    end else if (request.opcode == ReqWriteNoSnpZero) begin
+      request.expect_dbid = 1'b1;
+      request.expect_comp = 1'b1;
+    end else if (request.opcode == ReqPcrdReturn || request.opcode == ReqPrefetchTgt) begin
+      request.expect_comp = 1'b0;
+    end else if (request.opcode == ReqCleanSharedPersistSep) begin
+      request.expect_comp = 1'b1;
+      request.expect_persist = 1'b1;
     end else if (request.opcode[6:3] == 4'b0101) begin
       request.expect_dbid = 1'b1;
       request.write_flits = 1;
@@ -576,6 +638,7 @@ module cmg_chi_partner
     flit[ReqOrder+:2] = request.order;
     flit[ReqMemAttr+:4] = request.mem_attr;
     flit[ReqDoDwt] = request.do_dwt;
+    flit[ReqGroupId+:8] = request.group_id;
     flit[ReqExcl] = request.excl;
     flit[ReqTagOp+:2] = request.tag_op;
     flit[ReqTraceTag] = request.trace_tag;
@@ -589,12 +652,12 @@ module cmg_chi_partner
     flit[DatTgtId+:N] = port_nid;
     flit[DatSrcId+:N] = request.do_dwt ? request.return_nid : home_nid;
     flit[DatTxnId+:ChiTxnIdW] = record.dbid;
-    flit[DatOpcode+:4] = DatNonCopyBackWriteData;
+    flit[DatOpcode+:4] = request.cancel ? DatWriteDataCancel : DatNonCopyBackWriteData;
     flit[DatRespErr+:2] = request.data_resp_err;
     flit[DatCcid+:2] = request.addr[5:4];
     flit[DatDataId+:2] = request.write_flits == 2 ? 2'(2 * index) : {request.addr[5], 1'b0};
     flit[DatTraceTag] = request.trace_tag;
-    flit[DatBe+:ChiBeW] = request.byte_enable[index];
+    flit[DatBe+:ChiBeW] = request.cancel ? '0 : request.byte_enable[index];
     flit[DatData+:ChiDataW] = request.data[index];
     flit[DatPoison+:ChiPoisonW] = request.poison[index];
     return flit;
@@ -632,6 +695,12 @@ module cmg_chi_partner
     record.comp_resp_err = '0;
     record.comp_resp = '0;
     record.comp_cycle = 0;
+    record.comp_cmo_count = 0;
+    record.comp_cmo_resp_err = '0;
+    record.comp_cmo_cycle = 0;
+    record.persist_count = 0;
+    record.persist_resp_err = '0;
+    record.persist_cycle = 0;
     record.read_count = 0;
     record.read_seen = '0;
     record.read_data = '0;
@@ -693,6 +762,8 @@ module cmg_chi_partner
   function automatic logic [1:0] completion_error(int unsigned ticket);
     chi_record_t record = records[ticket];
     logic [1:0] error = record.comp_resp_err;
+    if (record.comp_cmo_resp_err > error) error = record.comp_cmo_resp_err;
+    if (record.persist_resp_err > error) error = record.persist_resp_err;
     for (int unsigned index = 0; index < 2; index++) begin
       if (record.read_seen[index] && record.read_resp_err[index] > error) begin
         error = record.read_resp_err[index];
@@ -748,6 +819,8 @@ module cmg_chi_partner
     if (request.expect_comp && record.comp_count == 0) return;
     if (record.read_count < request.read_flits) return;
     if (request.expect_receipt && record.receipt_count == 0) return;
+    if (request.expect_comp_cmo && record.comp_cmo_count == 0) return;
+    if (request.expect_persist && record.persist_count == 0) return;
     finish(ticket, 1'b0);
   endfunction
 
@@ -791,6 +864,29 @@ module cmg_chi_partner
 
   // protocol flits from the port
 
+  // Persist goes to ReturnNID with the request's PGroupID, so it is matched by those.
+  function automatic void take_persist(logic [RspFlitW-1:0] flit);
+    logic [N-1:0] node = flit[RspTgtId+:N];
+    logic [  7:0] group_id = flit[RspDbid+:8];
+    foreach (open_tickets[index]) begin
+      int unsigned ticket = open_tickets[index];
+      chi_record_t record = records[ticket];
+      if (record.request.expect_persist && record.persist_count == 0 &&
+          record.request.return_nid == node && record.request.group_id == group_id) begin
+        if (flit[RspDbid+8+:4] != '0) violation("Persist DBID[11:8] not zero");
+        record.persist_count++;
+        record.persist_resp_err = flit[RspRespErr+:2];
+        record.persist_cycle = cycle;
+        records[ticket] = record;
+        check_done(ticket);
+        return;
+      end
+    end
+    violation(
+        $sformatf(
+        "Persist to node 0x%0h with PGroupID 0x%0h matches no open transaction", node, group_id));
+  endfunction
+
   function automatic void take_rsp(logic [RspFlitW-1:0] flit);
     logic [N-1:0] node = flit[RspTgtId+:N];
     logic [ChiTxnIdW-1:0] txn_id = flit[RspTxnId+:ChiTxnIdW];
@@ -800,6 +896,10 @@ module cmg_chi_partner
     chi_record_t record;
     string name;
     rsp_flits_received++;
+    if (opcode == RspPersist) begin
+      take_persist(flit);
+      return;
+    end
     if (!open_key.exists(key_of(node, txn_id))) begin
       violation(
           $sformatf(
@@ -855,6 +955,21 @@ module cmg_chi_partner
         record.comp_cycle = cycle;
         records[ticket] = record;
       end
+      RspCompCmo: begin
+        if (!record.request.expect_comp_cmo) begin
+          violation($sformatf("CompCMO for %s", name));
+        end else if (record.comp_cmo_count != 0) begin
+          violation($sformatf("second CompCMO for %s", name));
+        end else begin
+          check_target("CompCMO", record, node, txn_id, 1'b0);
+          if (data_outstanding(record))
+            violation($sformatf("CompCMO for %s before its write data", name));
+        end
+        record.comp_cmo_count++;
+        record.comp_cmo_resp_err = resp_err;
+        record.comp_cmo_cycle = cycle;
+        records[ticket] = record;
+      end
       RspReadReceipt: begin
         if (!record.request.expect_receipt) begin
           violation($sformatf("ReadReceipt for %s with Order %0d", name, record.request.order));
@@ -891,7 +1006,7 @@ module cmg_chi_partner
     ticket = open_key[key_of(node, txn_id)];
     record = records[ticket];
     name   = opcode_name(record.request.opcode);
-    if (opcode != DatCompData) begin
+    if (opcode != (record.request.read_sep ? DatDataSepResp : DatCompData)) begin
       violation($sformatf("DAT opcode 0x%0h for %s", opcode, name));
       return;
     end
@@ -1201,7 +1316,10 @@ module cmg_chi_partner
           tx_credit[ChReq]--;
           req_flits_sent++;
           gap[ChReq] = pick(0, req_gap_max);
-          if (records.exists(item.ticket)) records[item.ticket].request_cycle = cycle + 1;
+          if (records.exists(item.ticket)) begin
+            records[item.ticket].request_cycle = cycle + 1;
+            check_done(item.ticket);
+          end
         end
         if (tx_pend_q[ChDat] && tx_credit[ChDat] != 0 && gap[ChDat] == 0) begin
           foreach (dat_queue[index]) begin

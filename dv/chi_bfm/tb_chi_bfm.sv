@@ -100,6 +100,16 @@ module tb_chi_bfm;
   );
 
   string test_name = "link";
+  localparam logic [6:0] CombinedOpcodes[8] = '{
+      ReqWriteNoSnpFullCleanSh,
+      ReqWriteNoSnpFullCleanInv,
+      ReqWriteNoSnpFullCleanShPerSep,
+      ReqWriteNoSnpPtlCleanSh,
+      ReqWriteNoSnpPtlCleanInv,
+      ReqWriteNoSnpPtlCleanShPerSep,
+      ReqWriteNoSnpPtlCleanInvPoPA,
+      ReqWriteNoSnpFullCleanInvPoPA
+  };
   int unsigned seed = 1;
   int unsigned failures = 0;
   int unsigned operations = 0;
@@ -192,10 +202,10 @@ module tb_chi_bfm;
     int unsigned base = int'(request.addr[5:0]) & ~(bytes - 1);
     logic [63:0] expected = '0;
     bit returns_value = 1'b0;
-    if (request.opcode == ReqReadNoSnp) begin
+    if (request.opcode == ReqReadNoSnp || request.opcode == ReqReadNoSnpSep) begin
       expected = model_get(int'(request.addr[5:0]), bytes, 1'b0);
       returns_value = 1'b1;
-    end else if (request.opcode == ReqWriteNoSnpPtl) begin
+    end else if (request.opcode == ReqWriteNoSnpPtl && !request.cancel) begin
       for (int unsigned lane = 0; lane < ChiBeW; lane++) begin
         if (request.byte_enable[0][lane])
           model[32*request.addr[5]+lane] = request.data[0][8*lane+:8];
@@ -720,6 +730,59 @@ module tb_chi_bfm;
     log_mark = u_partner.violation_log.size();
   endtask
 
+  // the flows of the other opcodes that the port answers
+  task automatic test_other();
+    chi_request_t request;
+    int unsigned ticket;
+    logic [1:0][ChiDataW-1:0] line;
+    for (int unsigned lane = 0; lane < 64; lane++) line[lane/32][8*(lane%32)+:8] = 8'(lane + 1);
+
+    request = u_partner.read_request(new_txn_id(), 48'h8, Size8, 2'b01);
+    request.opcode = ReqReadNoSnpSep;
+    u_partner.set_flow(request);
+    run_checked(request);
+    run_checked(u_partner.new_request(ReqPrefetchTgt, new_txn_id(), 48'h0, Size64));
+    run_checked(u_partner.new_request(ReqPcrdReturn, new_txn_id(), 48'h0, Size64));
+
+    request = u_partner.new_request(ReqCleanSharedPersistSep, new_txn_id(), 48'h0, Size64);
+    request.return_nid = RequesterNid;
+    request.group_id = 8'h5a;
+    run_checked(request);
+
+    foreach (CombinedOpcodes[index]) begin
+      request = u_partner.line_write_request(CombinedOpcodes[index], new_txn_id(), 48'h0, line, '1);
+      request.return_nid = RequesterNid;
+      request.group_id = 8'(index);
+      request.reverse = index[0];
+      ticket = u_partner.start(request);
+      wait_done(ticket);
+      if (u_partner.records[ticket].comp_cmo_count != 1 ||
+          u_partner.records[ticket].persist_count != int'(request.expect_persist)) begin
+        fail($sformatf(
+             "%s: CompCMO %0d, Persist %0d",
+             opcode_name(
+                 request.opcode
+             ),
+             u_partner.records[ticket].comp_cmo_count,
+             u_partner.records[ticket].persist_count
+             ));
+      end
+    end
+    for (int unsigned lane = 0; lane < 64; lane++) model[lane] = 8'(lane + 1);
+    check_line();
+
+    request = u_partner.write_request(new_txn_id(), 48'h10, Size8, 64'h1, 8'hff);
+    request.cancel = 1'b1;
+    run_checked(request);
+    request = u_partner.line_write_request(ReqWriteNoSnpDef, new_txn_id(), 48'h0, ~line, '1);
+    run_checked(request);
+    for (int unsigned lane = 0; lane < 64; lane++) model[lane] = ~8'(lane + 1);
+    check_line();
+    run_checked(u_partner.new_request(ReqWriteNoSnpZero, new_txn_id(), 48'h0, Size64));
+    foreach (model[lane]) model[lane] = 8'h00;
+    check_line();
+  endtask
+
   task automatic test_checker();
     chi_request_t request;
     int unsigned  ticket;
@@ -811,6 +874,7 @@ module tb_chi_bfm;
       "reverse": test_reverse();
       "turnaround": test_turnaround();
       "chi_reset": test_chi_reset();
+      "other": test_other();
       "checker": begin
         test_checker();
         expect_violations = 1'b1;

@@ -264,6 +264,12 @@ module tb_chi_bfm_sub (
     return flit;
   endfunction
 
+  function automatic rsp_flit_t persist(req_flit_t req);
+    rsp_flit_t flit = response(req, 5'h0c, 2'b00, 1'b1, {4'b0, req.group_id});
+    flit.txn_id = '0;
+    return flit;
+  endfunction
+
   function automatic dat_flit_t comp_data(req_flit_t req, logic [1:0] data_id, logic [255:0] data,
                                           logic [1:0] resp_err);
     dat_flit_t flit = '0;
@@ -272,7 +278,7 @@ module tb_chi_bfm_sub (
     flit.txn_id = req.return_txn_id;
     flit.src_id = node_id;
     flit.home_nid = req.src_id;
-    flit.opcode = 4'h4;
+    flit.opcode = req.opcode == 7'h11 ? 4'hb : 4'h4;
     flit.resp_err = resp_err;
     flit.dbid = req.txn_id;
     flit.ccid = req.addr[5:4];
@@ -293,8 +299,16 @@ module tb_chi_bfm_sub (
     entries[entry].flits_owed++;
   endfunction
 
+  function automatic bit is_combined(logic [6:0] opcode);
+    return opcode inside {7'h50, 7'h51, 7'h52, 7'h60, 7'h61, 7'h62, 7'h70, 7'h71};
+  endfunction
+
   function automatic bit is_write(logic [6:0] opcode);
-    return opcode == 7'h1c || opcode == 7'h1d;
+    return opcode == 7'h1c || opcode == 7'h1d || opcode == 7'h4e || is_combined(opcode);
+  endfunction
+
+  function automatic bit is_partial(logic [6:0] opcode);
+    return opcode inside {7'h1c, 7'h60, 7'h61, 7'h62, 7'h70};
   endfunction
 
   function automatic bit is_atomic(logic [6:0] opcode);
@@ -315,10 +329,10 @@ module tb_chi_bfm_sub (
     entries[entry].busy = 1'b1;
     entries[entry].req = req;
     if (is_write(req.opcode))
-      entries[entry].data_needed = req.size == 3'd6 || req.opcode == 7'h1d ? 2 : 1;
+      entries[entry].data_needed = req.size == 3'd6 || !is_partial(req.opcode) ? 2 : 1;
     else if (is_atomic(req.opcode)) entries[entry].data_needed = 1;
     arrival.push_back(entry);
-    if (entries[entry].data_needed != 0) begin
+    if (entries[entry].data_needed != 0 || req.opcode == 7'h44) begin
       queue_rsp(entry, response(req, 5'h06, 2'b00, req.do_dwt, 12'(entry)));
       if (fault_double_dbid) begin
         fault_double_dbid = 1'b0;
@@ -329,7 +343,7 @@ module tb_chi_bfm_sub (
         queue_rsp(entry, response(req, 5'h04, 2'b00, 1'b0, 12'(entry)));
       end
     end
-    if (req.opcode == 7'h04 && req.order != 2'b00) begin
+    if ((req.opcode == 7'h04 || req.opcode == 7'h11) && req.order != 2'b00) begin
       queue_rsp(entry, response(req, 5'h08, 2'b00, 1'b0, 12'(entry)));
     end
   endfunction
@@ -358,7 +372,7 @@ module tb_chi_bfm_sub (
     for (int unsigned index = 0; index < 2; index++) begin
       if (entries[entry].poison[index] != '0) poisoned = 1'b1;
     end
-    if (req.opcode == 7'h04) begin
+    if (req.opcode == 7'h04 || req.opcode == 7'h11) begin
       if (req.size == 3'd6) begin
         for (int unsigned half = 0; half < 2; half++) begin
           logic [255:0] data;
@@ -380,6 +394,16 @@ module tb_chi_bfm_sub (
         end
       end
       queue_rsp(entry, response(req, 5'h04, poisoned ? 2'b11 : 2'b00, 1'b0, 12'(entry)));
+      if (is_combined(req.opcode)) queue_rsp(entry, response(req, 5'h14, 2'b00, 1'b0, 12'(entry)));
+      if (req.opcode == 7'h52 || req.opcode == 7'h62) queue_rsp(entry, persist(req));
+    end else if (req.opcode == 7'h44) begin
+      foreach (memory[index]) memory[index] = 8'h00;
+      queue_rsp(entry, response(req, 5'h04, 2'b00, 1'b0, 12'(entry)));
+    end else if (req.opcode == 7'h13) begin
+      queue_rsp(entry, response(req, 5'h04, 2'b00, 1'b0, 12'(entry)));
+      queue_rsp(entry, persist(req));
+    end else if (req.opcode == 7'h05 || req.opcode == 7'h3a) begin
+      entries[entry].executed = 1'b1;
     end else if (is_atomic(req.opcode)) begin
       logic [255:0] operand_data = entries[entry].data[0];
       bit compare = req.opcode == 7'h39;

@@ -838,6 +838,56 @@ module tb_chi_bfm;
     ticket = u_partner.start(u_partner.read_request(new_txn_id(), 48'h0, Size8));
     expect_violation("port raised RXLINKACTIVEACK before its TXLINKACTIVEREQ");
 
+    u_sub.fault_extra_credit = 1'b1;
+    u_sub.req_entries = 32;
+    expect_violation("REQ L-credits held by the partner reach 16");
+    u_sub.req_entries = 8;
+
+    u_sub.fault_link_in_run = 1'b1;
+    expect_violation("RSP link flit while TXLINKACTIVEREQ is high");
+
+    u_sub.fault_sactive_low = 1'b1;
+    cycles(2);
+    ticket = u_partner.start(u_partner.new_request(ReqCleanShared, new_txn_id(), 48'h0, Size64));
+    expect_violation("RSP protocol flit while TXSACTIVE is low");
+    u_sub.fault_sactive_low = 1'b0;
+
+    u_sub.fault_dwt_target = 1'b1;
+    request = u_partner.write_request(new_txn_id(), 48'h0, Size8, 64'h1, 8'hff);
+    request.do_dwt = 1'b1;
+    request.return_nid = RequesterNid;
+    request.return_txn_id = 12'h7f1;
+    ticket = u_partner.start(request);
+    expect_violation("DBIDResp of WriteNoSnpPtl sent to");
+
+    u_sub.fault_data_id = 1'b1;
+    ticket = u_partner.start(u_partner.read_request(new_txn_id(), 48'h0, Size8));
+    expect_violation("CompData DataID 2");
+
+    u_sub.fault_receipt = 1'b1;
+    ticket = u_partner.start(u_partner.read_request(new_txn_id(), 48'h8, Size8));
+    expect_violation("ReadReceipt for ReadNoSnp with Order 0");
+
+    `WAIT_FOR("subordinate idle", 400, !u_sub.owed())
+    u_partner.timely_limit = 60;
+    u_partner.tx_hold = 1'b1;
+    u_sub.fault_no_follow = 1'b1;
+    u_partner.tx_deactivate();
+    expect_violation("port TX has not followed deactivation");
+    u_sub.fault_no_follow  = 1'b0;
+    u_partner.timely_limit = 512;
+    wait_link(1'b0, 400);
+
+    u_sub.fault_early_ack_drop = 1'b1;
+    u_partner.tx_hold = 1'b0;
+    ticket = u_partner.start(u_partner.read_request(new_txn_id(), 48'h0, Size8));
+    wait_link(1'b1, 400);
+    cycles(20);
+    u_partner.tx_hold = 1'b1;
+    u_partner.tx_deactivate();
+    expect_violation("RXLINKACTIVEACK fell with");
+    u_partner.tx_hold = 1'b0;
+
     u_sub.fault_comp_for_load = 1'b1;
     ticket = u_partner.start(u_partner.atomic_request(ReqAtomicLoad | AtomicAdd, new_txn_id(),
                                                       48'h0, Size8, 1'b0, 64'h1));

@@ -136,6 +136,15 @@ module tb_chi_bfm_sub (
   bit fault_ack_before_req = 1'b0;
   bit fault_wrong_txn_id = 1'b0;
   bit fault_recover = 1'b0;
+  bit fault_extra_credit = 1'b0;
+  bit fault_early_ack_drop = 1'b0;
+  bit fault_link_in_run = 1'b0;
+  bit fault_sactive_low = 1'b0;
+  bit fault_dwt_target = 1'b0;
+  bit fault_data_id = 1'b0;
+  bit fault_receipt = 1'b0;
+  bit fault_no_follow = 1'b0;
+  int unsigned fault_grace = 0;
 
   // results
   int unsigned errors = 0;
@@ -282,7 +291,8 @@ module tb_chi_bfm_sub (
     flit.resp_err = resp_err;
     flit.dbid = req.txn_id;
     flit.ccid = req.addr[5:4];
-    flit.data_id = data_id;
+    flit.data_id = data_id ^ (fault_data_id ? 2'b10 : 2'b00);
+    fault_data_id = 1'b0;
     flit.trace_tag = req.trace_tag;
     flit.be = '1;
     flit.data = data;
@@ -333,7 +343,8 @@ module tb_chi_bfm_sub (
     else if (is_atomic(req.opcode)) entries[entry].data_needed = 1;
     arrival.push_back(entry);
     if (entries[entry].data_needed != 0 || req.opcode == 7'h44) begin
-      queue_rsp(entry, response(req, 5'h06, 2'b00, req.do_dwt, 12'(entry)));
+      queue_rsp(entry, response(req, 5'h06, 2'b00, req.do_dwt && !fault_dwt_target, 12'(entry)));
+      if (req.do_dwt) fault_dwt_target = 1'b0;
       if (fault_double_dbid) begin
         fault_double_dbid = 1'b0;
         queue_rsp(entry, response(req, 5'h06, 2'b00, req.do_dwt, 12'(entry)));
@@ -343,7 +354,8 @@ module tb_chi_bfm_sub (
         queue_rsp(entry, response(req, 5'h04, 2'b00, 1'b0, 12'(entry)));
       end
     end
-    if ((req.opcode == 7'h04 || req.opcode == 7'h11) && req.order != 2'b00) begin
+    if ((req.opcode == 7'h04 || req.opcode == 7'h11) && (req.order != 2'b00 || fault_receipt)) begin
+      fault_receipt = 1'b0;
       queue_rsp(entry, response(req, 5'h08, 2'b00, 1'b0, 12'(entry)));
     end
   endfunction
@@ -492,6 +504,7 @@ module tb_chi_bfm_sub (
       bit want_down;
 
       cycle++;
+      if (fault_grace != 0) fault_grace--;
       tx_ack = txlinkactiveack_i;
       rx_req = rxlinkactivereq_i;
 
@@ -514,15 +527,15 @@ module tb_chi_bfm_sub (
       if (rxreqflitv_i) begin
         req_flit_t req;
         req = rxreqflit_i;
-        if (rx_credit[0] == 0) error("REQ flit without a credit");
-        else rx_credit[0]--;
+        if (rx_credit[0] != 0) rx_credit[0]--;
+        else if (fault_grace == 0) error("REQ flit without a credit");
         if (req.opcode != 7'h00) take_request(req);
       end
       if (rxdatflitv_i) begin
         dat_flit_t flit;
         flit = rxdatflit_i;
-        if (rx_credit[1] == 0) error("DAT flit without a credit");
-        else rx_credit[1]--;
+        if (rx_credit[1] != 0) rx_credit[1]--;
+        else if (fault_grace == 0) error("DAT flit without a credit");
         if (flit.opcode != 4'h0) take_data(flit);
       end
 
@@ -562,10 +575,18 @@ module tb_chi_bfm_sub (
       if (delay_done(3, rx_deact && rx_credit[0] == 0 && rx_credit[1] == 0 && !tx_req_q)) begin
         rx_ack_kept = 1'b0;
       end
+      if (fault_early_ack_drop && rx_deact && !tx_req_q) begin
+        // the partner's link flits still on their way carry credits that are gone
+        fault_early_ack_drop = 1'b0;
+        fault_grace = 4;
+        rx_ack_kept = 1'b0;
+        rx_credit = '{0, 0};
+      end
 
       tx_req_next = tx_req_q;
       want_up = rx_req || owed() || activate_now;
-      want_down = rx_deact || idle_deact != 0 && idle_count >= idle_deact && !owed() && !activate_now;
+      want_down = rx_deact && !fault_no_follow ||
+          idle_deact != 0 && idle_count >= idle_deact && !owed() && !activate_now;
       if (delay_done(0, !tx_req_q && !tx_ack && want_up) && (!rx_ack_kept || fault_recover)) begin
         tx_req_next   = 1'b1;
         fault_recover = 1'b0;
@@ -588,9 +609,11 @@ module tb_chi_bfm_sub (
       // REQ credits only against free entries
       lcrdv_next = '0;
       if (rx_run && rx_ack_next) begin
-        if (rx_credit[0] < 15 && rx_credit[0] + busy_entries() < req_entries) begin
+        if (rx_credit[0] < 15 && rx_credit[0] + busy_entries() < req_entries ||
+            fault_extra_credit) begin
           lcrdv_next[0] = 1'b1;
           rx_credit[0]++;
+          if (rx_credit[0] > 15) fault_extra_credit = 1'b0;
         end
         if (rx_credit[1] < dat_buffers && rx_credit[1] < 15) begin
           lcrdv_next[1] = 1'b1;
@@ -634,6 +657,11 @@ module tb_chi_bfm_sub (
           tx_credit[1]--;
           dat_sent_cycles.push_back(cycle + 1);
         end
+        if (!rsp_valid_next && fault_link_in_run && tx_pend_q[0] && tx_credit[0] != 0) begin
+          fault_link_in_run = 1'b0;
+          rsp_valid_next = 1'b1;
+          tx_credit[0]--;
+        end
         if (rsp_valid_next || dat_valid_next) gap = pick(0, send_gap_max);
       end else if (!tx_req_next && tx_ack) begin
         if (tx_pend_q[0] && tx_credit[0] != 0) begin
@@ -650,7 +678,7 @@ module tb_chi_bfm_sub (
         end
       end
 
-      txsactive_o <= owed();
+      txsactive_o <= owed() && !fault_sactive_low;
       txlinkactivereq_o <= tx_req_next;
       rxlinkactiveack_o <= rx_ack_next;
       rxreqlcrdv_o <= lcrdv_next[0];
@@ -659,7 +687,7 @@ module tb_chi_bfm_sub (
       txdatflitv_o <= dat_valid_next;
       txrspflit_o <= rsp_next;
       txdatflit_o <= dat_next;
-      tx_pend_q[0] = rsp_queue.size() != 0 || tx_credit[0] != 0 && !tx_req_next;
+      tx_pend_q[0] = rsp_queue.size() != 0 || tx_credit[0] != 0 && !tx_req_next || fault_link_in_run;
       tx_pend_q[1] = dat_queue.size() != 0 || tx_credit[1] != 0 && !tx_req_next;
       txrspflitpend_o <= tx_pend_q[0] && !fault_no_pend;
       txdatflitpend_o <= tx_pend_q[1];

@@ -864,6 +864,25 @@ module cmg_chi_partner
 
   // protocol flits from the port
 
+  // A DBID may be given again only once the write data of its last holder is sent.
+  function automatic void check_dbid(int unsigned ticket, logic [ChiTxnIdW-1:0] dbid);
+    foreach (open_tickets[index]) begin
+      int unsigned other = open_tickets[index];
+      chi_record_t record = records[other];
+      if (other != ticket && record.dbid_count != 0 && record.dbid == dbid &&
+          record.data_sent < record.request.write_flits) begin
+        violation($sformatf(
+                  "DBID 0x%0h given again while %s TxnID 0x%0h still owes it data",
+                  dbid,
+                  opcode_name(
+                      record.request.opcode
+                  ),
+                  record.request.txn_id
+                  ));
+      end
+    end
+  endfunction
+
   // Persist goes to ReturnNID with the request's PGroupID, so it is matched by those.
   function automatic void take_persist(logic [RspFlitW-1:0] flit);
     logic [N-1:0] node = flit[RspTgtId+:N];
@@ -922,6 +941,7 @@ module cmg_chi_partner
           record.dbid = flit[RspDbid+:ChiTxnIdW];
           record.dbid_resp_err = resp_err;
           record.dbid_cycle = cycle;
+          check_dbid(ticket, record.dbid);
         end
         record.dbid_count++;
         if (opcode == RspCompDbidResp) begin

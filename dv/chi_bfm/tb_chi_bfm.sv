@@ -892,6 +892,17 @@ module tb_chi_bfm;
     ticket = u_partner.start(u_partner.atomic_request(ReqAtomicLoad | AtomicAdd, new_txn_id(),
                                                       48'h0, Size8, 1'b0, 64'h1));
     expect_violation("Comp for AtomicLoad");
+
+    // last, because the two writes never get their data and block the subordinate
+    request = u_partner.write_request(new_txn_id(), 48'h0, Size8, 64'h1, 8'hff);
+    request.hold_data = 1'b1;
+    ticket = u_partner.start(request);
+    `WAIT_FOR("DBIDResp", 200, u_partner.records[ticket].dbid_count != 0)
+    u_sub.fault_dbid_reuse = 1'b1;
+    request = u_partner.write_request(new_txn_id(), 48'h8, Size8, 64'h2, 8'hff);
+    request.hold_data = 1'b1;
+    ticket = u_partner.start(request);
+    expect_violation("DBID 0x");
     $display("partner reported %0d violations in all", u_partner.violations);
   endtask
 

@@ -144,6 +144,7 @@ module tb_chi_bfm_sub (
   bit fault_data_id = 1'b0;
   bit fault_receipt = 1'b0;
   bit fault_no_follow = 1'b0;
+  bit fault_dbid_reuse = 1'b0;
   int unsigned fault_grace = 0;
 
   // results
@@ -343,7 +344,17 @@ module tb_chi_bfm_sub (
     else if (is_atomic(req.opcode)) entries[entry].data_needed = 1;
     arrival.push_back(entry);
     if (entries[entry].data_needed != 0 || req.opcode == 7'h44) begin
-      queue_rsp(entry, response(req, 5'h06, 2'b00, req.do_dwt && !fault_dwt_target, 12'(entry)));
+      int unsigned dbid = entry;
+      if (fault_dbid_reuse) begin
+        foreach (entries[index]) begin
+          if (index != entry && entries[index].busy &&
+              entries[index].data_got < entries[index].data_needed) begin
+            dbid = index;
+          end
+        end
+        fault_dbid_reuse = 1'b0;
+      end
+      queue_rsp(entry, response(req, 5'h06, 2'b00, req.do_dwt && !fault_dwt_target, 12'(dbid)));
       if (req.do_dwt) fault_dwt_target = 1'b0;
       if (fault_double_dbid) begin
         fault_double_dbid = 1'b0;

@@ -372,7 +372,6 @@ module cmg_chi_partner
   bit pend_always = 1'b0;
   int unsigned handshake_delay_max = 0;
   bit tx_hold = 1'b0;
-  bit drop_pending = 1'b0;
   int unsigned deact_per_mille = 0;
   int unsigned deact_min = 8;
   int unsigned deact_max = 64;
@@ -435,6 +434,7 @@ module cmg_chi_partner
   int delay_count[DelayKinds] = '{default: -1};
   int unsigned late_count[LateKinds] = '{default: 0};
   int unsigned random_hold = 0;
+  bit drop_pending = 1'b0;
   bit armed = 1'b0;
   bit in_reset = 1'b0;
   bit reset_report = 1'b0;

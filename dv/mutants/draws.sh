@@ -24,3 +24,6 @@ $draw 202 tile_agent agent_core_rw_reset 1 0 rtl/cmg_agent_next.sv
 $draw 203 qlock_home qlock_rw_random 2 2 rtl/cmg_qlock_home.sv rtl/cmg_qlock_decide.sv rtl/cmg_qlock_queue.sv rtl/cmg_slice_dispatch.sv
 # The changed lines of cmg_csr and cmg_slice_events are case items, strobe assigns and an
 # assertion that no operator of the list changes, so the planned csr data row has no line.
+# CHI link layer, a new unit: every line of its three files
+unset DRAW_SINCE
+$draw 301 chi_link chi_link_random 2 1 rtl/cmg_chi_link.sv rtl/cmg_chi_link_rx.sv rtl/cmg_chi_link_tx.sv

@@ -1519,6 +1519,11 @@ from the reset handling of the NEXT registers. The changed lines of cmg_csr
 are case items and strobe assignments that no operator of the list alters,
 so the planned csr row has no line and was not drawn.
 
+The CHI link layer is a new unit, so the draw with seed 301 took its
+candidate lines from every line of cmg_chi_link, cmg_chi_link_rx and
+cmg_chi_link_tx and added rows M40 to M42 (two control, one data), each run
+against chi_link_random. All three are killed.
+
 Status
 ======
 

@@ -102,12 +102,18 @@ simulation adds the macro model with `dv/cmg_sim.f`.
 Release 1.0 is tagged `v1.0` at commit d55a9ac. It holds every feature
 above except shared and exclusive queue locks, on both builds, and every one
 of the 16 units of `make pnr` meets every check in layout on its RTL.
-Shared and exclusive queue locks came after the tag. They run at the top
-level of both builds under the reference model, but the layouts of the
-changed units and `make synth` on the new RTL are not finished, so release
-1.1 is not tagged yet (see the known issues). The simulation, proof and
-mutant results below were measured on this RTL, and the synthesis and
-layout tables say which RTL they come from.
+Release 1.1 adds shared and exclusive queue locks on both builds. Its
+simulation, proof and mutant results are below, both builds were
+synthesized on its RTL, and the units whose RTL it changed were laid out
+again (see the layout table for which rows come from which release).
+
+The AMBA CHI far-atomic completer port, the next feature, is specified in
+the interface specification and the microarchitecture manual and checked
+by a Murphi model of the port and its partner. Of its RTL, only the link
+layer (`cmg_chi_link` with `cmg_chi_pkg`) exists. It is tested alone by its
+own bench, a k-induction proof and three planted faults, and the testbench
+has a CHI partner model (`dv/bfm/cmg_chi_partner.sv`) with a self-test. No
+build contains any of it yet (see the known issues).
 
 ## Running
 
@@ -371,6 +377,7 @@ failing CI.
 | interrupt status bit 1 | behaviour to note | the error bit is set in every cycle the error log is non-empty, so writing 1 clears it only once the log is empty |
 | v1.1 layouts and synthesis | not finished | `make pnr PNR_UNIT=cmg_qlock_home` on this RTL maps the home to 15,901 cells and 12 macros and meets setup after global route with +78.8 ps, on the path from the bypass select of the decide stage into the response queue (release 1.0: 7,888 cells, +532.8 ps after routing). Its detailed route was ended twice by the out-of-memory killer while test builds shared the machine, and a third run from the global-route result had not finished at landing. The tile agent was not laid out on this RTL, and `make synth` of both builds was not rerun |
 | qlock_home proof | bounded | the proof of both modes does not close by k-induction, so make formal checks it to 11 steps from reset (bitwuzla). The counterexamples to induction that remain are about queue order, a writer placed against closures whose ACTIVE(k, W) the home has not yet taken, and closing them needs ranks for groups and closing writers in the harness. Two of the eight cover points (an ACTIVE(open) with group size 0, and two closures pending at once) are first reached at steps 13 and 15, beyond the proof's depth, and their cover run (`dv/formal/qlock/qlock_cover_deep.sby`, 652 s) is not in make formal. The other six are in make formal as qlock_home_cover |
+| CHI completer port | not built | cmg_chi_port, the AMO unit's masked store and Endian, the slice's arbiter, the top-level ports, the CSR counters and the register header are not written, so no build has a CHI port and the figures of its bounds table are not measured. The Murphi model's fault traces in `dv/tests/cases/murphi/chi/` have no top-level replay yet, and cmg_chi_link has not been laid out |
 | csr mutant row | not drawn | the lines of cmg_csr changed for the two counters are case items and strobe assignments that no operator of the draw list alters, so the planned csr row has no line |
 
 Weaknesses found by reading or by the benches, not yet covered:

@@ -9,9 +9,9 @@ the work. The subsystem provides FIFO queue locks with shared and exclusive
 modes, address-range locks, far atomic operations on a dedicated sync memory,
 wait-on-address and barriers. A core that blocks on an operation can have its
 clock stopped by the tile's clock controller, and the subsystem wakes it when
-the operation completes. Each home slice also has an AMBA CHI completer port
-through which agents on the chip's coherent interconnect reach the slice's
-sync memory. An APB4 port holds the configuration, the error log and the
+the operation completes. Each home slice also gets an AMBA CHI completer
+port through which agents on the chip's coherent interconnect reach the
+slice's sync memory, specified below ahead of its RTL. An APB4 port holds the configuration, the error log and the
 counters. The internal structure is described in the Camiguin-SYNC
 microarchitecture manual.
 
@@ -142,7 +142,9 @@ chi_rst_ni   in   slices         reset of one slice's CHI port, active low
 chi_*        i/o  per slice      CHI completer port of each slice
 ===========  ===  =============  ============================================
 
-The CHI signals are listed under the CHI far-atomic completer port.
+The CHI signals are listed under the CHI far-atomic completer port. That
+port is specified ahead of its RTL, so neither the CHI signals nor the flit
+type parameters are on ``cmg_top`` yet.
 
 Every input is sampled at the rising edge of clk_i. Outputs change only after
 a rising edge, except that the AXI READY and VALID outputs of a tile also

@@ -136,10 +136,10 @@ $(addprefix elab-,$(TOPS)): elab-%:
 	else grep -E 'ERROR|undriven' $$log | head -40; \
 	  grep -s -A12 Warning $(BUILD)/elab/$*.check | head -80; echo "elab $*: FAILED"; exit 1; fi
 
-# outside CI: both Murphi models, the reference rule's counterexample and the planted faults
-# of both models
+# outside CI: the Murphi models, the reference rule's counterexample and the planted faults
+# of every model
 model:
-	$(MAKE) -C dv/murphi all reference faults msg-faults
+	$(MAKE) -C dv/murphi all reference faults msg-faults chi-faults
 
 # SymbiYosys proofs of dv/formal/proofs.lst, FORMAL_JOBS at a time, failing on any result but a pass
 FORMAL_JOBS ?= 1

@@ -1,13 +1,15 @@
-# Queue-lock models
+# Murphi models
 
-Two rumur (Murphi) models check the queue-lock protocol ahead of its RTL. The message model runs the whole protocol, with reader-writer queue locks, between tiles and one home with network ordering only as strong as the network promises. The home pipeline model runs the lock table cycle by cycle and compares it with a serial execution of the same requests.
+Two rumur (Murphi) models check the queue-lock protocol ahead of its RTL, and a third checks the CHI completer port (section CHI completer port model below). The message model runs the whole protocol, with reader-writer queue locks, between tiles and one home with network ordering only as strong as the network promises. The home pipeline model runs the lock table cycle by cycle and compares it with a serial execution of the same requests.
 
 | target | what it runs | passes when |
 |---|---|---|
-| `make -C dv/murphi` (all) | the message model in three configurations and the pipeline model, with the project's rules | each run ends with "No error found" inside 300 s and every cover point is hit |
+| `make -C dv/murphi` (all) | the message model in three configurations, the pipeline model and the CHI port model in two configurations, with the project's rules | each run ends with "No error found" inside 300 s and every cover point is hit |
 | `make -C dv/murphi reference` | message model with the reference design's release rule | rumur reports a protocol violation, whose trace is written to `dv/tests/cases/murphi/reference_rule_trace.txt` |
 | `make -C dv/murphi faults` | pipeline model with one fault switch set at a time | each run fails on the serial comparison |
 | `make -C dv/murphi msg-faults` | message model with one reader-writer fault switch set at a time | each run fails on the check named for its switch, and its trace is written to `dv/tests/cases/murphi/` |
+| `make -C dv/murphi chi` | the CHI port model in its two configurations | as for all, under a 2 GB address space limit |
+| `make -C dv/murphi chi-faults` | CHI port model with one fault switch set at a time | each run fails on the check named for its switch, and its trace is written to `dv/tests/cases/murphi/` |
 | `make -C dv/murphi clean` | removes `build/murphi` | |
 
 The generated C is compiled with `cc -O2 -mcx16` and the checker runs on 2 threads with deadlock detection in the stuck mode. Each checker runs under a 3 GB address space limit, because rumur sizes its state table only by growing it. A missing tool, a compile error, a time-out, a run out of memory or a run that finds no error where one is expected fails the target.
@@ -312,3 +314,131 @@ The Camiguin-SYNC architecture, section Reader-writer queue locks, leaves these 
 | 22 | The home reads no has_succ flag. A REL(R) from a reader that is not TAIL gets no answer with either value, so the pipeline model leaves the flag out. |
 | 23 | The pipeline model sends any sequence of requests, so its decision must also cover entries the protocol never reaches. It takes the first matching case in this order. ACQ(W): TAIL is a writer (FWD to TAIL), a waiting group (rule 4 close), known-active with no drain writer (rule 4 drain), TAIL is a reader (plain FWD to it), otherwise GRANT with the entry's poison, which is then cleared. ACQ(R): TAIL is a writer (rule 3 open), a waiting group (rule 3 join, FWD or home GRANT), known-active (rule 2), TAIL is a reader (plain FWD to it), otherwise rule 1 (GRANT, c + 1, known-active). REL(W) from TAIL on an entry that is not idle empties TAIL, takes the poison flag from the REL and keeps the entry. REL and ACTIVE on a lock with no entry are dropped. ACTIVE(k, W) replaces a recorded drain writer. For inputs the protocol sends these cases reduce to rules 1 to 7 and decisions 13 to 17. |
 | 24 | The entry adds a closure count, the number of reader groups closed by COUNT whose ACTIVE(k, W) the home has not yet taken. Rule 4's closing case adds one and ACTIVE(k, W) takes one away. A REL(R) that reaches the home while known-active is clear, the closure count is 0 and a leader is recorded comes from the waiting group at the tail. It lowers the group size by one instead of c and sets the entry's poison flag as rule 5 says, and its TAIL handling is unchanged. Every other REL(R) lowers c. The leader has its own valid bit, because the group size can reach 0 while the leader's ACTIVE(open) is still on its way, and that ACTIVE is still taken (c plus the size, known-active set, ACTIVE_ACK, and rule 7 at once when c is 0). The group size then counts the members of the waiting group that have not released, and c is never below -k of the oldest closed group, so neither field can wrap when readers release and rejoin while an ACTIVE(open) is delayed. An entry is idle only when its closure count is 0 as well. (Case 9) |
+
+## CHI completer port model (chi_port.m)
+
+The model runs one slice's CHI subordinate port against its partner on the interconnect, one message at a time. It holds the link layer of RXREQ, RXDAT, TXRSP and TXDAT with their L-credits and both LINKACTIVE handshakes, the tracker and its issue order, the AMO unit shared with a tile, and a pulse of rst_ni and of chi_rst_ni at any step. It checks the link rules of the AMBA CHI Architecture Specification, Issue F.b, chapters B13 and B14, the write and atomic flows of sections B2.3.3 and B2.3.9.6, and the completion ordering of section B2.6.2, together with the port's own rule that the serial order at the word is the CHI request order.
+
+### Scope
+
+The make targets build two configurations from the one file.
+
+| target | CHI requests | tile operations | deactivations by the partner | rst_ni | chi_rst_ni |
+|---|---|---|---|---|---|
+| `chi_port` | 2 | 1 | 1 | 1 | 1 |
+| `chi_port_full` | 3 | 1 | 1 | 0 | 0 |
+
+Both have 3 tracker entries, 2 REQ credits, 1 credit on each other channel, 3 TxnIDs and an AMO queue of 2. Two requests and a tile operation are the fewest at which CHI requests collide with each other and with the tile at one word. The third request of `chi_port_full` fills the tracker, so REQ credits wait for an entry and not only for the limit. The cover of a full tracker is dropped from `chi_port`, and the reset covers from `chi_port_full`.
+
+| item | modelled as |
+|---|---|
+| partner | an HN-F that sends ReadNoSnp, WriteNoSnpPtl, AtomicStore ADD and AtomicLoad ADD to one 8-byte word, each with the lowest free TxnID, and write data after DBIDResp, in any order between transactions. It raises TXLINKACTIVEREQ when it has a request or data to send or when its receive link is activated, and lowers it once per run at any step in RUN |
+| handshakes | RXLINKACTIVEREQ and ACK and TXLINKACTIVEREQ and ACK as shared signals. Both sides keep the output order of section B14.6.3.4, and a transmitter raises its request only from STOP and lowers it only from RUN |
+| inbound channels | RXREQ and RXDAT are FIFOs as deep as their credit limits and carry protocol and link flits. A credit reaches the partner in the cycle it is sent |
+| outbound channels | the partner takes a TXRSP or TXDAT flit in the cycle it is sent. It sends credits in RUN and may still send them after the port's TXLINKACTIVEREQ falls, and the port must return those by link flits |
+| tracker | entries with opcode, TxnID, DBIDResp owed, data slot, phase (waiting, issued, answered), result and error, taken lowest first. The issue queue keeps the waiting entries in request order. One generation bit per entry is in the slice's reset domain |
+| AMO unit | one queue of 2 operations from the port and the tile, in any interleaving at its input. The head executes atomically on the word and writes its answer into the entry it names |
+| data | values 0 to 3. The write data and operand of transaction t are t + 1, so stores and adds of different requests do not commute |
+| rst_ni | flushes the AMO queue and the tile's operation and zeroes the word. Zeroing ends at any later step |
+| chi_rst_ni | returns both link layers to STOP with no credit, drops the flits on the wires, clears the tracker and the partner, and leaves the AMO unit as it is |
+
+Requests carry their TxnID and the AMO unit's operations carry the TxnID and an orphan mark as check fields that the hardware does not have. Idle entries, idle transactions, empty channel and queue slots and unused flit fields are undefined to keep the state count down.
+
+### Properties
+
+| property | form |
+|---|---|
+| credit counts | invariant: on RXREQ and RXDAT the port's count of credits sent and not yet returned equals the partner's credits plus the flits on the wire. Every count is a range type bounded by its limit, so an overflow stops the run |
+| credits only against free entries | invariant: REQ credits sent and not yet returned never exceed the free tracker entries |
+| no flit without a credit | every send asserts that the sender holds a credit, and every receive asserts that the receiver is not in STOP |
+| deactivation returns every credit | invariant: a link in STOP has no credit and no flit outstanding on any of its channels |
+| completion structure | the partner keeps each transaction's state. DBIDResp only once and only for a request with data, Comp only for WriteNoSnpPtl and AtomicStore after their data, CompData only for ReadNoSnp and AtomicLoad (after the data for AtomicLoad). A response for an idle transaction stops the run, so no request is completed twice |
+| completion after execution | every Comp, CompData or CompDBIDResp must find its request executed at the AMO unit or completed with an error by the reset rule |
+| errors | a completion carries an error exactly when its request had not executed at rst_ni, or reached the port while rst_ni was low or the memory was being zeroed |
+| order | the model records each request as the port takes it. Every CHI operation that the AMO unit executes must be the oldest recorded one not yet executed, so a request completed with an error never reaches memory |
+| values | a reference word, updated by its own function of the opcode table in the recorded order and at the tile's operation, equals the word after every step, and the tile's result and every CompData value equal the reference value at execution |
+| stale answers | an entry that takes an answer for an operation from before chi_rst_ni stops the run |
+| deadlock freedom | stuck-mode deadlock detection, with one idle rule enabled only when nothing is outstanding |
+| progress | liveness: from every reachable state a state with no transaction outstanding, no busy entry, no operation in the AMO unit and no flit on the wires can be reached, and in it no recorded request is left |
+
+A lost flit leaves a transaction that never completes, which the progress check finds, and a duplicated one meets an idle transaction or entry.
+
+Cover points, each of which must be reached in the configurations that can reach it: write data ahead of an older request's data, a tile operation ahead of a CHI issue and between CHI operations, the partner deactivating with requests outstanding, the port deactivating with responses owed and reactivating to send them, the partner activating to follow the port, a request taken in DEACTIVATE, a REQ credit returned by link flit, a TXRSP credit reaching the port in DEACTIVATE and returned by link flit, a REQ credit held back for a busy entry, a full tracker, rst_ni with an operation in the AMO unit and with write data still owed, a request taken while the memory is zeroed, a data flit for an entry completed with an error, a write and a read completed with an error, chi_rst_ni with a CHI operation in the AMO unit, and the answer of that operation dropped, also by the generation bit of an entry that is waiting for its own answer.
+
+### Planted faults
+
+Each switch is false in the model and set to true in a build copy by `make -C dv/murphi chi-fault-SWITCH`. The checker runs on one thread, so the search is breadth first and the trace, kept as `dv/tests/cases/murphi/chi_<switch in lower case>_trace.txt`, is a shortest one.
+
+| switch | fault | check that fails | steps |
+|---|---|---|---|
+| `ISSUE_ANY_READY` | any waiting entry whose data is present may issue, not only the oldest | execution order differs from request order | 11 |
+| `COMP_WITH_DBID` | WriteNoSnpPtl and AtomicStore get CompDBIDResp in place of DBIDResp | completion before execution | 9 |
+| `CREDIT_BUSY_ENTRY` | the REQ credit count treats an entry as free once its answer is in, before its completion is sent | REQ credits only against free entries | 13 |
+| `GEN_NOT_CHECKED` | the entry takes an AMO answer without comparing the generation bit | AMO answer from before the reset taken | 16 |
+| `NO_TX_REACTIVATION` | the port raises TXLINKACTIVEREQ only to follow its receive link, never for responses it owes | deadlock | 18 |
+
+The traces run as follows, each a directed top-level test with the partner model of the testbench.
+
+- `ISSUE_ANY_READY`: two ReadNoSnp to one word are taken back to back, and the second is issued first. Test: two requests to one word in consecutive cycles with the older one's write data held back, for each pair of opcodes, checking the order of the AMO unit's inputs and the values returned.
+- `COMP_WITH_DBID`: a WriteNoSnpPtl is answered before its data has been sent. Test: a write whose data the partner holds back, checking that no Comp arrives before the data and that DBIDResp comes first.
+- `CREDIT_BUSY_ENTRY`: two ReadNoSnp take two entries, the first executes, and a third REQ credit is sent while one entry is free. Test: withhold TXDAT credits until every entry holds a ReadNoSnp or AtomicLoad whose answer is in, and check that RXREQLCRDV stays low until a CompData is sent.
+- `GEN_NOT_CHECKED`: a ReadNoSnp is issued to the AMO unit, chi_rst_ni is pulsed, the link comes up again, and a new ReadNoSnp takes the same entry and is issued behind the old operation, whose answer the entry then takes. Test: chi_rst_ni while an operation is held in the AMO unit by a stalled mesh output, then a request to the same entry in the first cycles after the link is back, checking its CompData against the reference model.
+- `NO_TX_REACTIVATION`: after both resets the partner sends a WriteNoSnpPtl and a ReadNoSnp and takes its transmit link down at once, the port follows, and both links stop with a DBIDResp and a CompData owed. Test: the partner deactivates in the cycle after its last request, and the port must bring its transmit link up and complete both.
+
+### Results
+
+Measured with `make -C dv/murphi chi` and `make -C dv/murphi chi-faults` while the layout of another job ran on the same machine (load average 8 to 12 on 8 cores).
+
+| target | states | rules fired | check time | peak memory |
+|---|---|---|---|---|
+| `chi_port` | 3,458,179 | 16,957,291 | 67 to 72 s | 276 MB |
+| `chi_port_full` | 4,036,440 | 17,452,580 | 91 to 108 s | 291 MB |
+| `chi-fault-ISSUE_ANY_READY` | fails after 11 steps, 8,955 states | | under 1 s | |
+| `chi-fault-COMP_WITH_DBID` | fails after 9 steps, 1,229 states | | under 1 s | |
+| `chi-fault-CREDIT_BUSY_ENTRY` | fails after 13 steps, 34,109 states | | under 1 s | |
+| `chi-fault-GEN_NOT_CHECKED` | fails after 16 steps, 167,681 states | | 1 s | |
+| `chi-fault-NO_TX_REACTIVATION` | fails after 18 steps, 547,860 states | | 6 s | |
+
+`make -C dv/murphi chi` took 3 min 2 s and `chi-faults` 31 s, each generating and compiling every verifier it runs. In development, the model with 3 requests and rst_ni (without chi_rst_ni) reached the 2 GB limit after 219 s with 25 million states explored. A first form with 3 requests, both resets and credits in flight on every channel had explored 23 million states when it reached 300 s. Both were cut down to the two configurations above.
+
+### Counterexamples found during development
+
+#### 1. Generation bits cleared by chi_rst_ni
+
+Run with the generation bits in the tracker's reset domain, so that chi_rst_ni clears them with the rest of the tracker. Order: the partner sends a ReadNoSnp, which takes entry 0 (generation 1) and is issued to the AMO unit. chi_rst_ni clears the tracker and the bit. The link comes up, a new ReadNoSnp takes entry 0 again (generation 1) and is issued behind the old operation. The old operation executes and its answer matches entry 0. Failed: "AMO answer from before the reset taken". The new request would return the value read by the old one, and its own answer would later be dropped.
+
+Test: hold a CHI ReadNoSnp in the AMO unit behind a stalled mesh output, pulse chi_rst_ni, bring the link up and send a new ReadNoSnp to the same word, which takes the same entry, with a tile AMO that changes the word entering the AMO unit between the two. Check that exactly one CompData arrives and that its value is the reference model's.
+
+### Decisions for the specification
+
+The Camiguin-SYNC architecture, section CHI far-atomic completer port, and the AMBA CHI Architecture Specification, Issue F.b, leave these points open. The model takes them as stated, and the numbers are kept stable so that other documents can refer to them.
+
+| number | decision |
+|---|---|
+| 1 | The port sends a REQ credit only while its receive link is in RUN, rst_ni is high and the memory is not being zeroed. REQ credits sent and not yet returned never exceed the credit limit or the free tracker entries. An entry is busy from its REQ flit until its Comp or CompData is sent. |
+| 2 | The port sends RXDAT credits in RUN up to their own limit, independently of the tracker, because every write data flit goes into the slot of the entry its DBID names. rst_ni does not stop them. |
+| 3 | The port keeps the output order of section B14.6.3.4. It raises RXLINKACTIVEACK only while TXLINKACTIVEREQ is high, lowers RXLINKACTIVEACK only while TXLINKACTIVEREQ is low, raises TXLINKACTIVEREQ only while RXLINKACTIVEACK is low and lowers TXLINKACTIVEREQ only while RXLINKACTIVEACK is high. |
+| 4 | The transmit link follows the receive link. The port raises TXLINKACTIVEREQ when its receive link enters ACTIVATE and lowers it when its receive link enters DEACTIVATE, whether or not responses are owed. It never starts a deactivation itself. |
+| 5 | In transmit DEACTIVATE the port sends no protocol flit. It returns every TXRSP and TXDAT credit it holds by link flits, also credits that reach it after TXLINKACTIVEREQ fell. |
+| 6 | A port with a busy entry raises TXLINKACTIVEREQ itself once both of its links are in STOP, and sends what it owes after the partner has brought both links to RUN. Decision 3 keeps it from doing so while its receive link is in DEACTIVATE. |
+| 7 | Requests and write data that reach the port while its receive link is in DEACTIVATE are served as in RUN. The receive link leaves DEACTIVATE when every REQ and RXDAT credit is back and TXLINKACTIVEREQ is low. |
+| 8 | A request takes the lowest-numbered free entry. DBIDResp is owed from allocation for every request with data and is sent once the transmit link is in RUN with a TXRSP credit. Responses of different entries have no order among themselves. |
+| 9 | Only the oldest entry that has not been issued may issue, once its data is present. A younger entry with its data waits behind an older one without. |
+| 10 | Comp or CompData is sent only after the entry's answer is in, its DBIDResp has been sent and its data has been accepted, and it frees the entry. It is never combined with DBIDResp. |
+| 11 | An entry takes an AMO answer only while it waits for one and its generation bit equals the one sent with the operation. Every other answer is dropped. |
+| 12 | Each entry has one generation bit, flipped at every allocation and sent with the operation. The bits are reset by rst_ni and not by chi_rst_ni. (Case 1) |
+| 13 | One bit is enough because every entry allocated after chi_rst_ni sends its operation through the AMO unit behind any operation from before that reset, so the entry cannot be allocated twice while an old answer is still to come. rst_ni flushes the AMO unit, so no operation outlives it. |
+| 14 | rst_ni alone completes every entry whose answer is not yet in with a non-data error, after its DBIDResp and its data, and its operation never reaches memory. An entry whose answer is in completes normally, because its operation executed before the reset. |
+| 15 | A request that reaches the port while rst_ni is low or the memory is being zeroed, with a credit sent before rst_ni, is completed with a non-data error and never issued. |
+| 16 | chi_rst_ni alone returns both link layers to STOP with no credit, clears the tracker, and lets CHI operations already in the AMO unit execute, dropping their answers. |
+| 17 | The port issues to the AMO unit, and the tile sends operations, only while the memory is not being zeroed. |
+
+### Left out
+
+- Credits in flight on the wires. A credit reaches its transmitter in the cycle it is sent, and outbound flits reach the partner in the cycle they are sent. The late credit of section B14.5.1.1 is modelled on the outbound side only, where the partner may still send credits after TXLINKACTIVEREQ falls.
+- Protocol flits sent by the partner in DEACTIVATE. A flit still on the wire when the partner lowers TXLINKACTIVEREQ reaches the port in DEACTIVATE, which covers the port's side of that race.
+- FLITPEND, SACTIVE as signals, and cycle timing. TXSACTIVE is taken as "some entry busy", and RXSACTIVE is not read.
+- Requests that complete with an error without the AMO unit (alias 3, another slice, unsupported sizes, WriteNoSnpFull, cache maintenance). Decision 13 does not hold once they exist. Such a request can free and reuse an entry twice while an operation from before chi_rst_ni is stalled in the AMO unit, and the old answer then matches. The RTL must give them no path to reuse an entry in that window, for example by sending no REQ credit after chi_rst_ni until the AMO unit holds no CHI operation from before it.
+- ReadReceipt, direct data and write transfers, DataSepResp, poison and DERR, Endian, wake modes, byte masks and sizes. Every operation is on one whole word.
+- The AMO unit's pipeline, bypass and ECC, which the RTL tests cover.
+- More than 2 requests together with a reset, more than one deactivation, reset pulse or tile operation, and more than 3 entries or 2 REQ credits.

@@ -14,7 +14,8 @@ TIME_LIMIT := 300
 # checker runs under a 3 GB address space limit and fails if it needs more
 MEMORY_LIMIT_KB := 3000000
 
-MODELS := qlock_msg qlock_msg_4tile qlock_msg_excl qlock_home_pipe chi_port chi_port_full
+MODELS := qlock_msg qlock_msg_4tile qlock_msg_excl qlock_home_pipe chi_port chi_port_full \
+  chi_port_reuse
 
 FAULTS := NO_BYPASS_S1 NO_BYPASS_S2 EARLY_SWEEP_DONE NO_BYPASS_MODE NO_BYPASS_COUNT \
   NO_BYPASS_ACTIVE NO_BYPASS_DRAIN NO_BYPASS_SIZE NO_BYPASS_LEADER NO_BYPASS_LEADER_VALID \
@@ -92,18 +93,29 @@ $(BUILD)/chi_port.m: chi_port.m
 $(BUILD)/chi_port_full.m: chi_port.m
 	@mkdir -p $(BUILD)
 	sed -e 's/REQUEST_LIMIT: 2;/REQUEST_LIMIT: 3;/' -e 's/^  RESET_LIMIT: 1;/  RESET_LIMIT: 0;/' \
-	  -e 's/CHI_RESET_LIMIT: 1;/CHI_RESET_LIMIT: 0;/' -e '/cover ".*\(rst_ni\|zeroed\|error\|generation\)/d' $< > $@
+	  -e 's/CHI_RESET_LIMIT: 1;/CHI_RESET_LIMIT: 0;/' \
+	  -e '/cover "\(rst_ni\|chi_rst_ni\|AMO answer\|request taken while\|data flit for an\|write completed\)/d' $< > $@
 	@grep -q 'REQUEST_LIMIT: 3;' $@ && grep -q '^  RESET_LIMIT: 0;' $@ && grep -q 'CHI_RESET_LIMIT: 0;' $@ || \
 	  { echo "FAIL: full-tracker bounds not set"; exit 1; }
 
-$(addprefix $(BUILD)/,$(addsuffix .c,qlock_msg qlock_msg_reference qlock_msg_4tile qlock_msg_excl chi_port chi_port_full)): $(BUILD)/%.c: $(BUILD)/%.m | tools
+# three requests around chi_rst_ni alone, so an entry can be taken twice after the reset while
+# an operation from before it is still in the AMO unit, without the tile operation
+$(BUILD)/chi_port_reuse.m: chi_port.m
+	@mkdir -p $(BUILD)
+	sed -e 's/REQUEST_LIMIT: 2;/REQUEST_LIMIT: 3;/' -e 's/^  RESET_LIMIT: 1;/  RESET_LIMIT: 0;/' \
+	  -e 's/TILE_OP_LIMIT: 1;/TILE_OP_LIMIT: 0;/' \
+	  -e '/cover "\(rst_ni\|request taken while\|data flit for an\|write completed\|.*tile operation\)/d' $< > $@
+	@grep -q 'REQUEST_LIMIT: 3;' $@ && grep -q '^  RESET_LIMIT: 0;' $@ && grep -q 'TILE_OP_LIMIT: 0;' $@ || \
+	  { echo "FAIL: entry reuse bounds not set"; exit 1; }
+
+$(addprefix $(BUILD)/,$(addsuffix .c,qlock_msg qlock_msg_reference qlock_msg_4tile qlock_msg_excl chi_port chi_port_full chi_port_reuse)): $(BUILD)/%.c: $(BUILD)/%.m | tools
 	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
 
 $(addprefix $(BUILD)/,$(MODELS) qlock_msg_reference): %: %.c
 	$(CC) $(CFLAGS) -o $@ $< -lpthread
 
 # the CHI model runs beside the layout jobs, so it gets less memory
-chi_port chi_port_full: MEMORY_LIMIT_KB := 2000000
+chi_port chi_port_full chi_port_reuse: MEMORY_LIMIT_KB := 2000000
 
 # a run passes only on a clean finish inside the time limit
 $(MODELS): %: $(BUILD)/%
@@ -164,7 +176,7 @@ $(addprefix msg-fault-,$(MSG_FAULTS)): msg-fault-%: qlock_msg.m | tools
 	echo 'PASS: fault $* fails with: $(expect_$*)'; \
 	echo "trace written to $$trace ($$(grep -c '^Rule ' $$trace) steps)"
 
-chi: chi_port chi_port_full
+chi: chi_port chi_port_full chi_port_reuse
 
 # each CHI port fault switch must fail its own check, and its trace is kept
 chi-faults: $(addprefix chi-fault-,$(CHI_FAULTS))

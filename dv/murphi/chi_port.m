@@ -26,7 +26,8 @@ type
   txn_t: 0 .. TXN_COUNT - 1;
   value_t: 0 .. VALUE_COUNT - 1;
 
-  opcode_t: enum { READ_NO_SNP, WRITE_NO_SNP_PTL, ATOMIC_STORE_ADD, ATOMIC_LOAD_ADD };
+  -- READ_ALIAS_3 stands for every request answered with a non-data error
+  opcode_t: enum { READ_NO_SNP, WRITE_NO_SNP_PTL, ATOMIC_STORE_ADD, ATOMIC_LOAD_ADD, READ_ALIAS_3 };
   rsp_opcode_t: enum { DBID_RESP, COMP, COMP_DBID_RESP };
   phase_t: enum { WAITING, ISSUED, DONE };
   txn_state_t: enum { IDLE, SENT, GOT_DBID, DATA_SENT };
@@ -114,7 +115,7 @@ type
     opcode: opcode_t;
     dbid: entry_t;
     executed: boolean;
-    aborted: boolean;
+    error_expected: boolean;
     expect: value_t;
   end;
 
@@ -177,12 +178,12 @@ end;
 
 function needs_data(op: opcode_t): boolean;
 begin
-  return op != READ_NO_SNP;
+  return op != READ_NO_SNP & op != READ_ALIAS_3;
 end;
 
 function returns_data(op: opcode_t): boolean;
 begin
-  return op = READ_NO_SNP | op = ATOMIC_LOAD_ADD;
+  return op = READ_NO_SNP | op = ATOMIC_LOAD_ADD | op = READ_ALIAS_3;
 end;
 
 function amo_next(op: opcode_t; old: value_t; data: value_t): value_t;
@@ -400,12 +401,17 @@ begin
     cover "request taken while the sync memory is zeroed" true;
     entry[e].phase := DONE;
     entry[e].resp_error := true;
-    txn[f.txn].aborted := true;
+    txn[f.txn].error_expected := true;
   else
     entry[e].phase := WAITING;
     issue_queue.slot[issue_queue.count] := e;
     issue_queue.count := issue_queue.count + 1;
-    order_append(f.txn, f.opcode);
+    if f.opcode = READ_ALIAS_3 then
+      entry[e].resp_error := true;
+      txn[f.txn].error_expected := true;
+    else
+      order_append(f.txn, f.opcode);
+    end;
   end;
 end;
 
@@ -440,7 +446,9 @@ begin
   if entry[e].busy & entry[e].phase = ISSUED & (generation[e] = op.gen | GEN_NOT_CHECKED) then
     assert !op.orphan "AMO answer from before the reset taken";
     entry[e].phase := DONE;
-    entry[e].result := old;
+    if !entry[e].resp_error then
+      entry[e].result := old;
+    end;
   else
     cover "AMO answer from before chi_rst_ni dropped" op.orphan;
     cover "AMO answer dropped by the generation bit" op.orphan & entry[e].busy;
@@ -510,15 +518,15 @@ begin
     txn[t].dbid := f.dbid;
   case COMP_DBID_RESP:
     assert txn[t].state = SENT "CompDBIDResp after DBIDResp";
-    assert txn[t].executed | txn[t].aborted "completion before execution";
+    assert txn[t].executed | txn[t].error_expected "completion before execution";
     txn[t].state := GOT_DBID;
     txn[t].dbid := f.dbid;
   case COMP:
     assert txn[t].opcode = WRITE_NO_SNP_PTL | txn[t].opcode = ATOMIC_STORE_ADD
       "Comp for a request that expects CompData";
     assert txn[t].state = DATA_SENT "Comp before the write data";
-    assert txn[t].executed | txn[t].aborted "completion before execution";
-    assert f.resp_error = txn[t].aborted "Comp error differs from the reference";
+    assert txn[t].executed | txn[t].error_expected "completion before execution";
+    assert f.resp_error = txn[t].error_expected "Comp error differs from the reference";
     cover "write completed with an error" f.resp_error;
     partner_idle(t);
   end;
@@ -535,8 +543,8 @@ begin
   else
     assert txn[t].state = SENT "CompData state";
   end;
-  assert txn[t].executed | txn[t].aborted "completion before execution";
-  assert f.resp_error = txn[t].aborted "CompData error differs from the reference";
+  assert txn[t].executed | txn[t].error_expected "completion before execution";
+  assert f.resp_error = txn[t].error_expected "CompData error differs from the reference";
   if !f.resp_error then
     assert f.data = txn[t].expect "CompData value differs from the reference";
   end;
@@ -670,7 +678,7 @@ ruleset op: opcode_t do
         txn[t].state := SENT;
         txn[t].opcode := op;
         txn[t].executed := false;
-        txn[t].aborted := false;
+        txn[t].error_expected := false;
         undefine f;
         f.link := false;
         f.txn := t;
@@ -965,6 +973,9 @@ begin
     assert old = reference_memory "tile result differs from the reference";
     reference_memory := reference_next(ATOMIC_LOAD_ADD, reference_memory, 1);
     tile_pending := false;
+  elsif op.opcode = READ_ALIAS_3 then
+    cover "alias 3 request passes the AMO unit as a no-op" true;
+    chi_answer(op, old);
   else
     check_execution(op, old);
     chi_answer(op, old);
@@ -1002,7 +1013,7 @@ begin
 
   for i: 0 .. ORDER_DEPTH - 1 do
     if i < order.count & !order.slot[i].orphan then
-      txn[order.slot[i].txn].aborted := true;
+      txn[order.slot[i].txn].error_expected := true;
     end;
   end;
   undefine order;

@@ -4,11 +4,11 @@ Two rumur (Murphi) models check the queue-lock protocol ahead of its RTL, and a 
 
 | target | what it runs | passes when |
 |---|---|---|
-| `make -C dv/murphi` (all) | the message model in three configurations, the pipeline model and the CHI port model in two configurations, with the project's rules | each run ends with "No error found" inside 300 s and every cover point is hit |
+| `make -C dv/murphi` (all) | the message model in three configurations, the pipeline model and the CHI port model in three configurations, with the project's rules | each run ends with "No error found" inside 300 s and every cover point is hit |
 | `make -C dv/murphi reference` | message model with the reference design's release rule | rumur reports a protocol violation, whose trace is written to `dv/tests/cases/murphi/reference_rule_trace.txt` |
 | `make -C dv/murphi faults` | pipeline model with one fault switch set at a time | each run fails on the serial comparison |
 | `make -C dv/murphi msg-faults` | message model with one reader-writer fault switch set at a time | each run fails on the check named for its switch, and its trace is written to `dv/tests/cases/murphi/` |
-| `make -C dv/murphi chi` | the CHI port model in its two configurations | as for all, under a 2 GB address space limit |
+| `make -C dv/murphi chi` | the CHI port model in its three configurations | as for all, under a 2 GB address space limit |
 | `make -C dv/murphi chi-faults` | CHI port model with one fault switch set at a time | each run fails on the check named for its switch, and its trace is written to `dv/tests/cases/murphi/` |
 | `make -C dv/murphi clean` | removes `build/murphi` | |
 
@@ -321,23 +321,24 @@ The model runs one slice's CHI subordinate port against its partner on the inter
 
 ### Scope
 
-The make targets build two configurations from the one file.
+The make targets build three configurations from the one file.
 
 | target | CHI requests | tile operations | deactivations by the partner | rst_ni | chi_rst_ni |
 |---|---|---|---|---|---|
 | `chi_port` | 2 | 1 | 1 | 1 | 1 |
 | `chi_port_full` | 3 | 1 | 1 | 0 | 0 |
+| `chi_port_reuse` | 3 | 0 | 1 | 0 | 1 |
 
-Both have 3 tracker entries, 2 REQ credits, 1 credit on each other channel, 3 TxnIDs and an AMO queue of 2. Two requests and a tile operation are the fewest at which CHI requests collide with each other and with the tile at one word. The third request of `chi_port_full` fills the tracker, so REQ credits wait for an entry and not only for the limit. The cover of a full tracker is dropped from `chi_port`, and the reset covers from `chi_port_full`.
+All three have 3 tracker entries, 2 REQ credits, 1 credit on each other channel, 3 TxnIDs and an AMO queue of 2. Two requests and a tile operation are the fewest at which CHI requests collide with each other and with the tile at one word. The third request of `chi_port_full` fills the tracker, so REQ credits wait for an entry and not only for the limit. In `chi_port_reuse` two requests after chi_rst_ni can take one entry in turn while an operation from before the reset is still in the AMO unit (case 2). Each configuration drops the cover points it cannot reach, the full tracker from `chi_port` and the covers of the missing reset or tile operation from the other two.
 
 | item | modelled as |
 |---|---|
-| partner | an HN-F that sends ReadNoSnp, WriteNoSnpPtl, AtomicStore ADD and AtomicLoad ADD to one 8-byte word, each with the lowest free TxnID, and write data after DBIDResp, in any order between transactions. It raises TXLINKACTIVEREQ when it has a request or data to send or when its receive link is activated, and lowers it once per run at any step in RUN |
+| partner | an HN-F that sends ReadNoSnp, WriteNoSnpPtl, AtomicStore ADD and AtomicLoad ADD to one 8-byte word, and ReadNoSnp to alias 3, which stands for every request answered with a non-data error, each with the lowest free TxnID, and write data after DBIDResp, in any order between transactions. It raises TXLINKACTIVEREQ when it has a request or data to send or when its receive link is activated, and lowers it once per run at any step in RUN |
 | handshakes | RXLINKACTIVEREQ and ACK and TXLINKACTIVEREQ and ACK as shared signals. Both sides keep the output order of section B14.6.3.4, and a transmitter raises its request only from STOP and lowers it only from RUN |
 | inbound channels | RXREQ and RXDAT are FIFOs as deep as their credit limits and carry protocol and link flits. A credit reaches the partner in the cycle it is sent |
 | outbound channels | the partner takes a TXRSP or TXDAT flit in the cycle it is sent. It sends credits in RUN and may still send them after the port's TXLINKACTIVEREQ falls, and the port must return those by link flits |
 | tracker | entries with opcode, TxnID, DBIDResp owed, data slot, phase (waiting, issued, answered), result and error, taken lowest first. The issue queue keeps the waiting entries in request order. One generation bit per entry is in the slice's reset domain |
-| AMO unit | one queue of 2 operations from the port and the tile, in any interleaving at its input. The head executes atomically on the word and writes its answer into the entry it names |
+| AMO unit | one queue of 2 operations from the port and the tile, in any interleaving at its input. The head executes atomically on the word and writes its answer into the entry it names. The operation of an alias 3 request touches nothing |
 | data | values 0 to 3. The write data and operand of transaction t are t + 1, so stores and adds of different requests do not commute |
 | rst_ni | flushes the AMO queue and the tile's operation and zeroes the word. Zeroing ends at any later step |
 | chi_rst_ni | returns both link layers to STOP with no credit, drops the flits on the wires, clears the tracker and the partner, and leaves the AMO unit as it is |
@@ -354,7 +355,7 @@ Requests carry their TxnID and the AMO unit's operations carry the TxnID and an 
 | deactivation returns every credit | invariant: a link in STOP has no credit and no flit outstanding on any of its channels |
 | completion structure | the partner keeps each transaction's state. DBIDResp only once and only for a request with data, Comp only for WriteNoSnpPtl and AtomicStore after their data, CompData only for ReadNoSnp and AtomicLoad (after the data for AtomicLoad). A response for an idle transaction stops the run, so no request is completed twice |
 | completion after execution | every Comp, CompData or CompDBIDResp must find its request executed at the AMO unit or completed with an error by the reset rule |
-| errors | a completion carries an error exactly when its request had not executed at rst_ni, or reached the port while rst_ni was low or the memory was being zeroed |
+| errors | a completion carries an error exactly when its request is an alias 3 request, had not executed at rst_ni, or reached the port while rst_ni was low or the memory was being zeroed |
 | order | the model records each request as the port takes it. Every CHI operation that the AMO unit executes must be the oldest recorded one not yet executed, so a request completed with an error never reaches memory |
 | values | a reference word, updated by its own function of the opcode table in the recorded order and at the tile's operation, equals the word after every step, and the tile's result and every CompData value equal the reference value at execution |
 | stale answers | an entry that takes an answer for an operation from before chi_rst_ni stops the run |
@@ -363,7 +364,7 @@ Requests carry their TxnID and the AMO unit's operations carry the TxnID and an 
 
 A lost flit leaves a transaction that never completes, which the progress check finds, and a duplicated one meets an idle transaction or entry.
 
-Cover points, each of which must be reached in the configurations that can reach it: write data ahead of an older request's data, a tile operation ahead of a CHI issue and between CHI operations, the partner deactivating with requests outstanding, the port deactivating with responses owed and reactivating to send them, the partner activating to follow the port, a request taken in DEACTIVATE, a REQ credit returned by link flit, a TXRSP credit reaching the port in DEACTIVATE and returned by link flit, a REQ credit held back for a busy entry, a full tracker, rst_ni with an operation in the AMO unit and with write data still owed, a request taken while the memory is zeroed, a data flit for an entry completed with an error, a write and a read completed with an error, chi_rst_ni with a CHI operation in the AMO unit, and the answer of that operation dropped, also by the generation bit of an entry that is waiting for its own answer.
+Cover points, each of which must be reached in the configurations that can reach it: write data ahead of an older request's data, a tile operation ahead of a CHI issue and between CHI operations, the partner deactivating with requests outstanding, the port deactivating with responses owed and reactivating to send them, the partner activating to follow the port, a request taken in DEACTIVATE, a REQ credit returned by link flit, a TXRSP credit reaching the port in DEACTIVATE and returned by link flit, a REQ credit held back for a busy entry, a full tracker, rst_ni with an operation in the AMO unit and with write data still owed, a request taken while the memory is zeroed, a data flit for an entry completed with an error, a write and a read completed with an error, chi_rst_ni with a CHI operation in the AMO unit, and the answer of that operation dropped, also by the generation bit of an entry that is waiting for its own answer, and an alias 3 request passing the AMO unit.
 
 ### Planted faults
 
@@ -383,23 +384,24 @@ The traces run as follows, each a directed top-level test with the partner model
 - `COMP_WITH_DBID`: a WriteNoSnpPtl is answered before its data has been sent. Test: a write whose data the partner holds back, checking that no Comp arrives before the data and that DBIDResp comes first.
 - `CREDIT_BUSY_ENTRY`: two ReadNoSnp take two entries, the first executes, and a third REQ credit is sent while one entry is free. Test: withhold TXDAT credits until every entry holds a ReadNoSnp or AtomicLoad whose answer is in, and check that RXREQLCRDV stays low until a CompData is sent.
 - `GEN_NOT_CHECKED`: a ReadNoSnp is issued to the AMO unit, chi_rst_ni is pulsed, the link comes up again, and a new ReadNoSnp takes the same entry and is issued behind the old operation, whose answer the entry then takes. Test: chi_rst_ni while an operation is held in the AMO unit by a stalled mesh output, then a request to the same entry in the first cycles after the link is back, checking its CompData against the reference model.
-- `NO_TX_REACTIVATION`: after both resets the partner sends a WriteNoSnpPtl and a ReadNoSnp and takes its transmit link down at once, the port follows, and both links stop with a DBIDResp and a CompData owed. Test: the partner deactivates in the cycle after its last request, and the port must bring its transmit link up and complete both.
+- `NO_TX_REACTIVATION`: the partner sends a WriteNoSnpPtl and a ReadNoSnp and takes its transmit link down at once, the port follows, and both links stop with the write's DBIDResp owed and the read waiting behind it in request order. The trace first uses up the tile operation and both resets, because the stuck check needs every other rule disabled. Test: the partner deactivates in the cycle after its last request, and the port must bring its transmit link up and complete both.
 
 ### Results
 
-Measured with `make -C dv/murphi chi` and `make -C dv/murphi chi-faults` while the layout of another job ran on the same machine (load average 8 to 12 on 8 cores).
+Measured with `make -C dv/murphi chi` and `make -C dv/murphi chi-faults` while the layout of another job ran on the same machine (load average 8 to 15 on 8 cores). Peak memory is from separate runs of the same verifiers under `/usr/bin/time`.
 
 | target | states | rules fired | check time | peak memory |
 |---|---|---|---|---|
-| `chi_port` | 3,458,179 | 16,957,291 | 67 to 72 s | 276 MB |
-| `chi_port_full` | 4,036,440 | 17,452,580 | 91 to 108 s | 291 MB |
-| `chi-fault-ISSUE_ANY_READY` | fails after 11 steps, 8,955 states | | under 1 s | |
-| `chi-fault-COMP_WITH_DBID` | fails after 9 steps, 1,229 states | | under 1 s | |
-| `chi-fault-CREDIT_BUSY_ENTRY` | fails after 13 steps, 34,109 states | | under 1 s | |
-| `chi-fault-GEN_NOT_CHECKED` | fails after 16 steps, 167,681 states | | 1 s | |
-| `chi-fault-NO_TX_REACTIVATION` | fails after 18 steps, 547,860 states | | 6 s | |
+| `chi_port` | 4,129,231 | 20,425,217 | 31 to 82 s | 297 MB |
+| `chi_port_full` | 5,362,992 | 23,374,520 | 128 to 131 s | 372 MB |
+| `chi_port_reuse` | 3,621,788 | 15,996,189 | 64 to 73 s | 280 MB |
+| `chi-fault-ISSUE_ANY_READY` | fails after 11 steps, 11,817 states | | under 1 s | |
+| `chi-fault-COMP_WITH_DBID` | fails after 9 steps, 1,421 states | | under 1 s | |
+| `chi-fault-CREDIT_BUSY_ENTRY` | fails after 13 steps, 47,989 states | | 1 s | |
+| `chi-fault-GEN_NOT_CHECKED` | fails after 16 steps, 241,051 states | | 2 s | |
+| `chi-fault-NO_TX_REACTIVATION` | fails after 18 steps, 762,954 states | | 8 s | |
 
-`make -C dv/murphi chi` took 3 min 2 s and `chi-faults` 31 s, each generating and compiling every verifier it runs. In development, the model with 3 requests and rst_ni (without chi_rst_ni) reached the 2 GB limit after 219 s with 25 million states explored. A first form with 3 requests, both resets and credits in flight on every channel had explored 23 million states when it reached 300 s. Both were cut down to the two configurations above.
+`make -C dv/murphi chi` took 4 min 57 s and `chi-faults` 33 s, each generating and compiling every verifier it runs. In development, the model with 3 requests and rst_ni (without chi_rst_ni) reached the 2 GB limit after 219 s with 25 million states explored, 3 requests with chi_rst_ni and the tile operation took 294 s for 12,667,802 states, and a first form with 3 requests, both resets and credits in flight on every channel had explored 23 million states when it reached 300 s. They were cut down to the three configurations above.
 
 ### Counterexamples found during development
 
@@ -408,6 +410,12 @@ Measured with `make -C dv/murphi chi` and `make -C dv/murphi chi-faults` while t
 Run with the generation bits in the tracker's reset domain, so that chi_rst_ni clears them with the rest of the tracker. Order: the partner sends a ReadNoSnp, which takes entry 0 (generation 1) and is issued to the AMO unit. chi_rst_ni clears the tracker and the bit. The link comes up, a new ReadNoSnp takes entry 0 again (generation 1) and is issued behind the old operation. The old operation executes and its answer matches entry 0. Failed: "AMO answer from before the reset taken". The new request would return the value read by the old one, and its own answer would later be dropped.
 
 Test: hold a CHI ReadNoSnp in the AMO unit behind a stalled mesh output, pulse chi_rst_ni, bring the link up and send a new ReadNoSnp to the same word, which takes the same entry, with a tile AMO that changes the word entering the AMO unit between the two. Check that exactly one CompData arrives and that its value is the reference model's.
+
+#### 2. Error requests answered without the AMO unit
+
+Run with every alias 3 request completed at once with an error, without passing the AMO unit, in the `chi_port_reuse` configuration. Order: a ReadNoSnp takes entry 0 (generation 1) and is issued to the AMO unit. chi_rst_ni clears the tracker. After the link comes up, a ReadNoSnp to alias 3 takes entry 0 (generation 0) and is completed with an error, which frees the entry, and a second ReadNoSnp takes entry 0 again (generation 1) and is issued behind the old operation, whose answer then matches. Failed: "AMO answer from before the reset taken". Cache maintenance requests, which complete with nothing to do, would free their entries the same way.
+
+Test: as in case 1, with a ReadNoSnp to alias 3 and a cache maintenance request sent after the link is back and before the ReadNoSnp that reuses the entry.
 
 ### Decisions for the specification
 
@@ -427,18 +435,19 @@ The Camiguin-SYNC architecture, section CHI far-atomic completer port, and the A
 | 10 | Comp or CompData is sent only after the entry's answer is in, its DBIDResp has been sent and its data has been accepted, and it frees the entry. It is never combined with DBIDResp. |
 | 11 | An entry takes an AMO answer only while it waits for one and its generation bit equals the one sent with the operation. Every other answer is dropped. |
 | 12 | Each entry has one generation bit, flipped at every allocation and sent with the operation. The bits are reset by rst_ni and not by chi_rst_ni. (Case 1) |
-| 13 | One bit is enough because every entry allocated after chi_rst_ni sends its operation through the AMO unit behind any operation from before that reset, so the entry cannot be allocated twice while an old answer is still to come. rst_ni flushes the AMO unit, so no operation outlives it. |
+| 13 | One bit is enough because every entry allocated after chi_rst_ni sends an operation through the AMO unit behind any operation from before that reset (decision 18), so the entry cannot be allocated twice while an old answer is still to come. rst_ni flushes the AMO unit, so no operation outlives it. |
 | 14 | rst_ni alone completes every entry whose answer is not yet in with a non-data error, after its DBIDResp and its data, and its operation never reaches memory. An entry whose answer is in completes normally, because its operation executed before the reset. |
 | 15 | A request that reaches the port while rst_ni is low or the memory is being zeroed, with a credit sent before rst_ni, is completed with a non-data error and never issued. |
 | 16 | chi_rst_ni alone returns both link layers to STOP with no credit, clears the tracker, and lets CHI operations already in the AMO unit execute, dropping their answers. |
 | 17 | The port issues to the AMO unit, and the tile sends operations, only while the memory is not being zeroed. |
+| 18 | A request that the port completes without touching memory (a non-data error for alias 3, another slice or an unsupported opcode or size, and cache maintenance) still takes an entry and issues in request order to the AMO unit, as an operation that reads and writes nothing. Its completion waits for that operation's answer. While rst_ni is low or the memory is being zeroed such requests complete at once, because rst_ni has flushed the AMO unit. (Case 2) |
 
 ### Left out
 
 - Credits in flight on the wires. A credit reaches its transmitter in the cycle it is sent, and outbound flits reach the partner in the cycle they are sent. The late credit of section B14.5.1.1 is modelled on the outbound side only, where the partner may still send credits after TXLINKACTIVEREQ falls.
 - Protocol flits sent by the partner in DEACTIVATE. A flit still on the wire when the partner lowers TXLINKACTIVEREQ reaches the port in DEACTIVATE, which covers the port's side of that race.
 - FLITPEND, SACTIVE as signals, and cycle timing. TXSACTIVE is taken as "some entry busy", and RXSACTIVE is not read.
-- Requests that complete with an error without the AMO unit (alias 3, another slice, unsupported sizes, WriteNoSnpFull, cache maintenance). Decision 13 does not hold once they exist. Such a request can free and reuse an entry twice while an operation from before chi_rst_ni is stalled in the AMO unit, and the old answer then matches. The RTL must give them no path to reuse an entry in that window, for example by sending no REQ credit after chi_rst_ni until the AMO unit holds no CHI operation from before it.
+- Error requests other than a ReadNoSnp to alias 3. Writes and atomics answered with an error, which also take DBIDResp and data, and cache maintenance are taken to follow decision 18 in the same way.
 - ReadReceipt, direct data and write transfers, DataSepResp, poison and DERR, Endian, wake modes, byte masks and sizes. Every operation is on one whole word.
 - The AMO unit's pipeline, bypass and ECC, which the RTL tests cover.
-- More than 2 requests together with a reset, more than one deactivation, reset pulse or tile operation, and more than 3 entries or 2 REQ credits.
+- More than 2 requests together with rst_ni, 3 requests together with chi_rst_ni and the tile operation, more than one deactivation, reset pulse or tile operation, and more than 3 entries or 2 REQ credits.

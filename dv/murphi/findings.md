@@ -450,4 +450,4 @@ The Camiguin-SYNC architecture, section CHI far-atomic completer port, and the A
 - Error requests other than a ReadNoSnp to alias 3. Writes and atomics answered with an error, which also take DBIDResp and data, and cache maintenance are taken to follow decision 18 in the same way.
 - ReadReceipt, direct data and write transfers, DataSepResp, poison and DERR, Endian, wake modes, byte masks and sizes. Every operation is on one whole word.
 - The AMO unit's pipeline, bypass and ECC, which the RTL tests cover.
-- More than 2 requests together with rst_ni, 3 requests together with chi_rst_ni and the tile operation, more than one deactivation, reset pulse or tile operation, and more than 3 entries or 2 REQ credits.
+- rst_ni with more than 2 requests, chi_rst_ni with 3 requests and the tile operation together, more than one deactivation, reset pulse or tile operation, and more than 3 entries or 2 REQ credits.

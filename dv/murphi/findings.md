@@ -378,7 +378,7 @@ Each switch is false in the model and set to true in a build copy by `make -C dv
 | `GEN_NOT_CHECKED` | the entry takes an AMO answer without comparing the generation bit | AMO answer from before the reset taken | 16 |
 | `NO_TX_REACTIVATION` | the port raises TXLINKACTIVEREQ only to follow its receive link, never for responses it owes | deadlock | 18 |
 
-The traces run as follows, each a directed top-level test with the partner model of the testbench.
+The traces run as follows, each with a directed top-level test that uses the testbench's CHI partner model.
 
 - `ISSUE_ANY_READY`: two ReadNoSnp to one word are taken back to back, and the second is issued first. Test: two requests to one word in consecutive cycles with the older one's write data held back, for each pair of opcodes, checking the order of the AMO unit's inputs and the values returned.
 - `COMP_WITH_DBID`: a WriteNoSnpPtl is answered before its data has been sent. Test: a write whose data the partner holds back, checking that no Comp arrives before the data and that DBIDResp comes first.

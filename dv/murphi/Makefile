@@ -2,6 +2,7 @@ SHELL := /bin/bash
 
 BUILD := ../../build/murphi
 CASES := ../tests/cases/murphi
+CHI_CASES := $(CASES)/chi
 TRACE := $(CASES)/reference_rule_trace.txt
 
 RUMUR ?= rumur
@@ -31,13 +32,21 @@ expect_EARLY_DRAIN_GRANT := invariant "exactly one token per lock" failed
 # one thread, so the search is breadth first and each trace is a shortest one
 CHI_FAULT_FLAGS := --deadlock-detection stuck --threads 1 --colour off
 
-CHI_FAULTS := ISSUE_ANY_READY COMP_WITH_DBID CREDIT_BUSY_ENTRY GEN_NOT_CHECKED NO_TX_REACTIVATION
+CHI_FAULTS := ISSUE_ANY_READY COMP_WITH_DBID CREDIT_BUSY_ENTRY GEN_NOT_CHECKED NO_TX_REACTIVATION \
+  NO_DRAIN_WAIT
 
 expect_ISSUE_ANY_READY := execution order differs from request order
 expect_COMP_WITH_DBID := completion before execution
 expect_CREDIT_BUSY_ENTRY := invariant "REQ credits only against free entries" failed
 expect_GEN_NOT_CHECKED := AMO answer from before the reset taken
 expect_NO_TX_REACTIVATION := deadlock
+expect_NO_DRAIN_WAIT := AMO answer from before the reset taken
+
+# The drain wait alone keeps stale answers from new entries, so the generation check is
+# planted together with NO_DRAIN_WAIT. NO_DRAIN_WAIT alone needs the generation to wrap,
+# which takes the two chi_rst_ni pulses of the reuse configuration.
+with_GEN_NOT_CHECKED := NO_DRAIN_WAIT
+source_NO_DRAIN_WAIT := $(BUILD)/chi_port_reuse.m
 
 .PHONY: all reference faults msg-faults chi chi-faults clean tools $(MODELS) \
   $(addprefix fault-,$(FAULTS)) $(addprefix msg-fault-,$(MSG_FAULTS)) \
@@ -82,11 +91,12 @@ $(BUILD)/qlock_msg_excl.m: qlock_msg.m
 	@grep -q 'SHARED_MODE: false;' $@ && grep -q 'ACQ_LIMIT: 4;' $@ || \
 	  { echo "FAIL: exclusive-only bounds not set"; exit 1; }
 
-# two requests cannot fill the tracker of three entries
+# two requests cannot fill the tracker of three entries, and one chi_rst_ni cannot wrap the
+# generation onto an operation in the AMO unit
 $(BUILD)/chi_port.m: chi_port.m
 	@mkdir -p $(BUILD)
-	sed -e '/cover "tracker full"/d' $< > $@
-	@! grep -q 'cover "tracker full"' $@ || { echo "FAIL: tracker-full cover not dropped"; exit 1; }
+	sed -e '/cover "\(tracker full\|generation wraps\)/d' $< > $@
+	@! grep -q 'cover "\(tracker full\|generation wraps\)' $@ || { echo "FAIL: covers not dropped"; exit 1; }
 
 # the CHI port with a third request, so the tracker fills and REQ credits wait for a free
 # entry, without the two resets and their covers
@@ -94,19 +104,21 @@ $(BUILD)/chi_port_full.m: chi_port.m
 	@mkdir -p $(BUILD)
 	sed -e 's/REQUEST_LIMIT: 2;/REQUEST_LIMIT: 3;/' -e 's/^  RESET_LIMIT: 1;/  RESET_LIMIT: 0;/' \
 	  -e 's/CHI_RESET_LIMIT: 1;/CHI_RESET_LIMIT: 0;/' \
-	  -e '/cover "\(rst_ni\|chi_rst_ni\|AMO answer\|request taken while\|data flit for an\|write completed\)/d' $< > $@
+	  -e '/cover "\(rst_ni\|chi_rst_ni\|AMO answer\|request taken while\|data flit for an\|write completed\|link up while\|zeroing ends\|generation wraps\)/d' \
+	  $< > $@
 	@grep -q 'REQUEST_LIMIT: 3;' $@ && grep -q '^  RESET_LIMIT: 0;' $@ && grep -q 'CHI_RESET_LIMIT: 0;' $@ || \
 	  { echo "FAIL: full-tracker bounds not set"; exit 1; }
 
-# three requests around chi_rst_ni alone, so an entry can be taken twice after the reset while
-# an operation from before it is still in the AMO unit, without the tile operation
+# three requests around two chi_rst_ni pulses, so the generation of 1 bit wraps while an
+# operation from before both is still in the AMO unit, without rst_ni and the tile operation
 $(BUILD)/chi_port_reuse.m: chi_port.m
 	@mkdir -p $(BUILD)
 	sed -e 's/REQUEST_LIMIT: 2;/REQUEST_LIMIT: 3;/' -e 's/^  RESET_LIMIT: 1;/  RESET_LIMIT: 0;/' \
-	  -e 's/TILE_OP_LIMIT: 1;/TILE_OP_LIMIT: 0;/' \
-	  -e '/cover "\(rst_ni\|request taken while\|data flit for an\|write completed\|.*tile operation\)/d' $< > $@
-	@grep -q 'REQUEST_LIMIT: 3;' $@ && grep -q '^  RESET_LIMIT: 0;' $@ && grep -q 'TILE_OP_LIMIT: 0;' $@ || \
-	  { echo "FAIL: entry reuse bounds not set"; exit 1; }
+	  -e 's/CHI_RESET_LIMIT: 1;/CHI_RESET_LIMIT: 2;/' -e 's/TILE_OP_LIMIT: 1;/TILE_OP_LIMIT: 0;/' \
+	  -e '/cover "\(rst_ni\|request taken while\|data flit for an\|write completed\|zeroing ends\|.*tile operation\)/d' \
+	  $< > $@
+	@grep -q 'REQUEST_LIMIT: 3;' $@ && grep -q '^  RESET_LIMIT: 0;' $@ && grep -q 'CHI_RESET_LIMIT: 2;' $@ && \
+	  grep -q 'TILE_OP_LIMIT: 0;' $@ || { echo "FAIL: entry reuse bounds not set"; exit 1; }
 
 $(addprefix $(BUILD)/,$(addsuffix .c,qlock_msg qlock_msg_reference qlock_msg_4tile qlock_msg_excl chi_port chi_port_full chi_port_reuse)): $(BUILD)/%.c: $(BUILD)/%.m | tools
 	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
@@ -181,18 +193,21 @@ chi: chi_port chi_port_full chi_port_reuse
 # each CHI port fault switch must fail its own check, and its trace is kept
 chi-faults: $(addprefix chi-fault-,$(CHI_FAULTS))
 
-$(addprefix chi-fault-,$(CHI_FAULTS)): chi-fault-%: chi_port.m | tools
+$(addprefix chi-fault-,$(CHI_FAULTS)): chi-fault-%: chi_port.m $(BUILD)/chi_port_reuse.m | tools
 	@mkdir -p $(BUILD)
-	sed -e 's/$*: false;/$*: true;/' $< > $(BUILD)/chi_$*.m
-	@grep -q '$*: true;' $(BUILD)/chi_$*.m || { echo "FAIL: switch $* not found"; exit 1; }
+	sed $(foreach switch,$* $(with_$*),-e 's/$(switch): false;/$(switch): true;/') \
+	  $(or $(source_$*),chi_port.m) > $(BUILD)/chi_$*.m
+	@for switch in $* $(with_$*); do \
+	  grep -q "$$switch: true;" $(BUILD)/chi_$*.m || { echo "FAIL: switch $$switch not found"; exit 1; }; \
+	done
 	$(RUMUR) $(CHI_FAULT_FLAGS) --output $(BUILD)/chi_$*.c $(BUILD)/chi_$*.m
 	$(CC) $(CFLAGS) -o $(BUILD)/chi_$* $(BUILD)/chi_$*.c -lpthread
 	@(ulimit -v 2000000; timeout $(TIME_LIMIT) $(BUILD)/chi_$* > $(BUILD)/chi_$*.log 2>&1); status=$$?; \
 	if [ $$status -eq 124 ]; then echo "FAIL: fault $* run past $(TIME_LIMIT) s"; exit 1; fi; \
 	if [ $$status -eq 0 ] || ! grep -q -E '$(expect_$*)' $(BUILD)/chi_$*.log; then \
 	  echo 'FAIL: fault $* did not fail with: $(expect_$*)'" (exit $$status, log $(BUILD)/chi_$*.log)"; exit 1; fi; \
-	trace=$(CASES)/chi_$$(echo $* | tr A-Z a-z)_trace.txt; \
-	mkdir -p $(CASES); \
+	trace=$(CHI_CASES)/chi_$$(echo $* | tr A-Z a-z)_trace.txt; \
+	mkdir -p $(CHI_CASES); \
 	{ echo "generated by: make -C dv/murphi chi-fault-$* (rumur $$($(RUMUR) --version | sed 's/^Rumur version //'))"; \
 	  sed -n -e 's|$(BUILD)/||' -e '/The following is the error trace/,/End of the error trace/p' $(BUILD)/chi_$*.log; } > $$trace; \
 	echo 'PASS: fault $* fails with: $(expect_$*)'; \

@@ -11,6 +11,7 @@ const
   DEACTIVATE_LIMIT: 1;
   RESET_LIMIT: 1;
   CHI_RESET_LIMIT: 1;
+  GENERATION_COUNT: 2;
   VALUE_COUNT: 4;
   ORDER_DEPTH: 5;
 
@@ -20,11 +21,13 @@ const
   CREDIT_BUSY_ENTRY: false;
   GEN_NOT_CHECKED: false;
   NO_TX_REACTIVATION: false;
+  NO_DRAIN_WAIT: false;
 
 type
   entry_t: 0 .. ENTRY_COUNT - 1;
   txn_t: 0 .. TXN_COUNT - 1;
   value_t: 0 .. VALUE_COUNT - 1;
+  generation_t: 0 .. GENERATION_COUNT - 1;
 
   -- READ_ALIAS_3 stands for every request answered with a non-data error
   opcode_t: enum { READ_NO_SNP, WRITE_NO_SNP_PTL, ATOMIC_STORE_ADD, ATOMIC_LOAD_ADD, READ_ALIAS_3 };
@@ -32,7 +35,8 @@ type
   phase_t: enum { WAITING, ISSUED, DONE };
   txn_state_t: enum { IDLE, SENT, GOT_DBID, DATA_SENT };
   source_t: enum { FROM_TILE, FROM_CHI };
-  slice_state_t: enum { RUNNING, ZEROING };
+  -- IN_RESET is rst_ni low or the first 3 cycles after it rises
+  slice_state_t: enum { RUNNING, IN_RESET, ZEROING };
 
   req_flit_t: record
     link: boolean;
@@ -98,7 +102,7 @@ type
   amo_op_t: record
     source: source_t;
     entry: entry_t;
-    gen: boolean;
+    generation: generation_t;
     opcode: opcode_t;
     data: value_t;
     txn: txn_t;
@@ -148,9 +152,12 @@ var
   -- port, on chi_rst_ni
   entry: array [entry_t] of entry_rec_t;
   issue_queue: issue_queue_t;
+  drain_wait: boolean;
+
+  -- advanced by either reset
+  generation: generation_t;
 
   -- slice, on rst_ni
-  generation: array [entry_t] of boolean;
   slice_state: slice_state_t;
   amo: amo_queue_t;
   memory: value_t;
@@ -388,7 +395,6 @@ begin
   end;
   assert found "request with no free entry";
 
-  generation[e] := !generation[e];
   undefine entry[e];
   entry[e].busy := true;
   entry[e].opcode := f.opcode;
@@ -397,12 +403,13 @@ begin
   entry[e].has_data := false;
   entry[e].resp_error := false;
 
-  if slice_state = ZEROING then
-    cover "request taken while the sync memory is zeroed" true;
+  if slice_state = IN_RESET then
+    cover "request taken while rst_ni is low" true;
     entry[e].phase := DONE;
     entry[e].resp_error := true;
     txn[f.txn].error_expected := true;
   else
+    cover "request taken while the sync memory is zeroed" slice_state = ZEROING;
     entry[e].phase := WAITING;
     issue_queue.slot[issue_queue.count] := e;
     issue_queue.count := issue_queue.count + 1;
@@ -443,15 +450,12 @@ procedure chi_answer(op: amo_op_t; old: value_t);
 var e: entry_t;
 begin
   e := op.entry;
-  if entry[e].busy & entry[e].phase = ISSUED & (generation[e] = op.gen | GEN_NOT_CHECKED) then
+  if entry[e].busy & entry[e].phase = ISSUED & (op.generation = generation | GEN_NOT_CHECKED) then
     assert !op.orphan "AMO answer from before the reset taken";
     entry[e].phase := DONE;
-    if !entry[e].resp_error then
-      entry[e].result := old;
-    end;
+    entry[e].result := old;
   else
     cover "AMO answer from before chi_rst_ni dropped" op.orphan;
-    cover "AMO answer dropped by the generation bit" op.orphan & entry[e].busy;
   end;
 end;
 
@@ -611,6 +615,20 @@ begin
          endexists;
 end;
 
+function stale_generation_in_amo(): boolean;
+begin
+  return exists i: 0 .. AMO_DEPTH - 1 do
+           i < amo.count & amo.slot[i].source = FROM_CHI & amo.slot[i].generation = generation
+         endexists;
+end;
+
+function request_waits_to_issue(): boolean;
+begin
+  return exists e: entry_t do
+           entry[e].busy & entry[e].phase = WAITING & !entry[e].resp_error
+         endexists;
+end;
+
 -- start
 
 startstate "reset"
@@ -622,9 +640,10 @@ begin
   clear_channels();
   for e: entry_t do
     free_entry(e);
-    generation[e] := false;
   end;
   clear_issue_queue();
+  drain_wait := false;
+  generation := 0;
   slice_state := RUNNING;
   undefine amo;
   amo.count := 0;
@@ -763,6 +782,7 @@ rule "port raises RXLINKACTIVEACK"
   in_req & !in_ack & out_req
 ==>
 begin
+  cover "link up while an operation from before chi_rst_ni is in the AMO unit" drain_wait;
   in_ack := true;
 end;
 
@@ -774,8 +794,8 @@ begin
 end;
 
 rule "port sends REQ credit"
-  in_running() & slice_state = RUNNING & rxreq.granted < REQ_CREDIT_LIMIT &
-  rxreq.granted < credit_free_entries()
+  in_running() & slice_state = RUNNING & (!drain_wait | NO_DRAIN_WAIT) &
+  rxreq.granted < REQ_CREDIT_LIMIT & rxreq.granted < credit_free_entries()
 ==>
 begin
   rxreq.granted := rxreq.granted + 1;
@@ -916,9 +936,19 @@ end;
 -- issue in request order, each when its data is present
 
 ruleset k: 0 .. ENTRY_COUNT - 1 do
+  rule "port completes a refused request at the issue point"
+    k < issue_queue.count & (k = 0 | ISSUE_ANY_READY) & data_ready(issue_queue.slot[k]) &
+    entry[issue_queue.slot[k]].resp_error
+  ==>
+  begin
+    cover "refused request completed behind an operation in the AMO unit" chi_op_in_amo();
+    entry[issue_queue.slot[k]].phase := DONE;
+    issue_remove(k);
+  end;
+
   rule "port issues to the AMO unit"
     k < issue_queue.count & (k = 0 | ISSUE_ANY_READY) & data_ready(issue_queue.slot[k]) &
-    amo.count < AMO_DEPTH & slice_state = RUNNING
+    !entry[issue_queue.slot[k]].resp_error & amo.count < AMO_DEPTH & slice_state = RUNNING
   ==>
   var e: entry_t;
       op: amo_op_t;
@@ -928,7 +958,7 @@ ruleset k: 0 .. ENTRY_COUNT - 1 do
     undefine op;
     op.source := FROM_CHI;
     op.entry := e;
-    op.gen := generation[e];
+    op.generation := generation;
     op.opcode := entry[e].opcode;
     if needs_data(entry[e].opcode) then
       op.data := entry[e].data;
@@ -973,12 +1003,12 @@ begin
     assert old = reference_memory "tile result differs from the reference";
     reference_memory := reference_next(ATOMIC_LOAD_ADD, reference_memory, 1);
     tile_pending := false;
-  elsif op.opcode = READ_ALIAS_3 then
-    cover "alias 3 request passes the AMO unit as a no-op" true;
-    chi_answer(op, old);
   else
     check_execution(op, old);
     chi_answer(op, old);
+    if drain_wait & !chi_op_in_amo() then
+      drain_wait := false;
+    end;
   end;
 end;
 
@@ -994,14 +1024,13 @@ begin
   cover "rst_ni with an operation in the AMO unit" amo.count > 0;
   cover "rst_ni with write data still owed" write_data_owed();
 
-  slice_state := ZEROING;
+  slice_state := IN_RESET;
   undefine amo;
   amo.count := 0;
   tile_pending := false;
   memory := 0;
-  for e: entry_t do
-    generation[e] := false;
-  end;
+  drain_wait := false;
+  generation := (generation + 1) % GENERATION_COUNT;
 
   for e: entry_t do
     if entry[e].busy & entry[e].phase != DONE then
@@ -1021,21 +1050,33 @@ begin
   reference_memory := 0;
 end;
 
+rule "rst_ni ends"
+  slice_state = IN_RESET
+==>
+begin
+  slice_state := ZEROING;
+end;
+
 rule "sync memory zeroing ends"
   slice_state = ZEROING
 ==>
 begin
+  cover "zeroing ends with a request waiting to issue" request_waits_to_issue();
   slice_state := RUNNING;
 end;
 
 -- chi_rst_ni alone: port and partner link layers and the tracker clear, and the
--- operations already in the AMO unit still execute
+-- operations already in the AMO unit still execute. The port sees the slice's
+-- count of CHI operations in the AMO unit and sends no REQ credit until it is zero.
 rule "chi_rst_ni pulse"
   chi_resets_left > 0
 ==>
 begin
   chi_resets_left := chi_resets_left - 1;
   cover "chi_rst_ni with a CHI operation in the AMO unit" chi_op_in_amo();
+  generation := (generation + 1) % GENERATION_COUNT;
+  cover "generation wraps onto an operation in the AMO unit" stale_generation_in_amo();
+  drain_wait := chi_op_in_amo();
 
   in_req := false;
   in_ack := false;

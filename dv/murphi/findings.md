@@ -9,7 +9,7 @@ Two rumur (Murphi) models check the queue-lock protocol ahead of its RTL, and a 
 | `make -C dv/murphi faults` | pipeline model with one fault switch set at a time | each run fails on the serial comparison |
 | `make -C dv/murphi msg-faults` | message model with one reader-writer fault switch set at a time | each run fails on the check named for its switch, and its trace is written to `dv/tests/cases/murphi/` |
 | `make -C dv/murphi chi` | the CHI port model in its three configurations | as for all, under a 2 GB address space limit |
-| `make -C dv/murphi chi-faults` | CHI port model with one fault switch set at a time | each run fails on the check named for its switch, and its trace is written to `dv/tests/cases/murphi/` |
+| `make -C dv/murphi chi-faults` | CHI port model with one fault switch set at a time | each run fails on the check named for its switch, and its trace is written to `dv/tests/cases/murphi/chi/` |
 | `make -C dv/murphi clean` | removes `build/murphi` | |
 
 The generated C is compiled with `cc -O2 -mcx16` and the checker runs on 2 threads with deadlock detection in the stuck mode. Each checker runs under a 3 GB address space limit, because rumur sizes its state table only by growing it. A missing tool, a compile error, a time-out, a run out of memory or a run that finds no error where one is expected fails the target.
@@ -317,7 +317,7 @@ The Camiguin-SYNC architecture, section Reader-writer queue locks, leaves these 
 
 ## CHI completer port model (chi_port.m)
 
-The model runs one slice's CHI subordinate port against its partner on the interconnect, one message at a time. It holds the link layer of RXREQ, RXDAT, TXRSP and TXDAT with their L-credits and both LINKACTIVE handshakes, the tracker and its issue order, the AMO unit shared with a tile, and a pulse of rst_ni and of chi_rst_ni at any step. It checks the link rules of the AMBA CHI Architecture Specification, Issue F.b, chapters B13 and B14, the write and atomic flows of sections B2.3.3 and B2.3.9.6, and the completion ordering of section B2.6.2, together with the port's own rule that the serial order at the word is the CHI request order.
+The model runs one slice's CHI subordinate port against its partner on the interconnect, one message at a time. It holds the link layer of RXREQ, RXDAT, TXRSP and TXDAT with their L-credits and both LINKACTIVE handshakes, the tracker and its issue order, the port's generation, the AMO unit shared with a tile, and pulses of rst_ni and chi_rst_ni at any step. It checks the link rules of the AMBA CHI Architecture Specification, Issue F.b, chapters B13 and B14, the write and atomic flows of sections B2.3.3 and B2.3.9.6, and the completion ordering of section B2.6.2, together with the port's own rules that the serial order at the word is the CHI request order and that no answer from before a reset reaches a request after it.
 
 ### Scope
 
@@ -327,23 +327,25 @@ The make targets build three configurations from the one file.
 |---|---|---|---|---|---|
 | `chi_port` | 2 | 1 | 1 | 1 | 1 |
 | `chi_port_full` | 3 | 1 | 1 | 0 | 0 |
-| `chi_port_reuse` | 3 | 0 | 1 | 0 | 1 |
+| `chi_port_reuse` | 3 | 0 | 1 | 0 | 2 |
 
-All three have 3 tracker entries, 2 REQ credits, 1 credit on each other channel, 3 TxnIDs and an AMO queue of 2. Two requests and a tile operation are the fewest at which CHI requests collide with each other and with the tile at one word. The third request of `chi_port_full` fills the tracker, so REQ credits wait for an entry and not only for the limit. In `chi_port_reuse` two requests after chi_rst_ni can take one entry in turn while an operation from before the reset is still in the AMO unit (case 2). Each configuration drops the cover points it cannot reach, the full tracker from `chi_port` and the covers of the missing reset or tile operation from the other two.
+All three have 3 tracker entries, 2 REQ credits, 1 credit on each other channel, 3 TxnIDs, an AMO queue of 2 and a generation of 1 bit. Two requests and a tile operation are the fewest at which CHI requests collide with each other and with the tile at one word. The third request of `chi_port_full` fills the tracker, so REQ credits wait for an entry and not only for the limit. In `chi_port_reuse` the second chi_rst_ni brings the generation back to the value that an operation from before the first one still carries in the AMO unit, so the drain rule alone must keep its answer from the entries taken after the resets. Each configuration drops the cover points it cannot reach.
 
 | item | modelled as |
 |---|---|
-| partner | an HN-F that sends ReadNoSnp, WriteNoSnpPtl, AtomicStore ADD and AtomicLoad ADD to one 8-byte word, and ReadNoSnp to alias 3, which stands for every request answered with a non-data error, each with the lowest free TxnID, and write data after DBIDResp, in any order between transactions. It raises TXLINKACTIVEREQ when it has a request or data to send or when its receive link is activated, and lowers it once per run at any step in RUN |
+| partner | an HN-F that sends ReadNoSnp, WriteNoSnpPtl, AtomicStore ADD and AtomicLoad ADD to one 8-byte word, and ReadNoSnp to alias 3, which stands for every refused request, each with the lowest free TxnID, and write data after DBIDResp, in any order between transactions. It raises TXLINKACTIVEREQ when it has a request or data to send or when its receive link is activated, and lowers it once per run at any step in RUN |
 | handshakes | RXLINKACTIVEREQ and ACK and TXLINKACTIVEREQ and ACK as shared signals. Both sides keep the output order of section B14.6.3.4, and a transmitter raises its request only from STOP and lowers it only from RUN |
 | inbound channels | RXREQ and RXDAT are FIFOs as deep as their credit limits and carry protocol and link flits. A credit reaches the partner in the cycle it is sent |
 | outbound channels | the partner takes a TXRSP or TXDAT flit in the cycle it is sent. It sends credits in RUN and may still send them after the port's TXLINKACTIVEREQ falls, and the port must return those by link flits |
-| tracker | entries with opcode, TxnID, DBIDResp owed, data slot, phase (waiting, issued, answered), result and error, taken lowest first. The issue queue keeps the waiting entries in request order. One generation bit per entry is in the slice's reset domain |
-| AMO unit | one queue of 2 operations from the port and the tile, in any interleaving at its input. The head executes atomically on the word and writes its answer into the entry it names. The operation of an alias 3 request touches nothing |
+| tracker | entries with opcode, TxnID, DBIDResp owed, data slot, phase (waiting, issued, answered), result and error, taken lowest first. The issue queue keeps the waiting entries in request order. At its head a refused request completes in the port, and any other request enters the AMO unit |
+| generation | one value of the port, counted modulo 2 and advanced by each pulse of either reset. Every operation carries it into the AMO unit |
+| AMO unit | one queue of 2 operations from the port and the tile, in any interleaving at its input. The head executes atomically on the word at any later step, so an operation can stay in the unit for any number of steps and no bound on the unit's latency is assumed. Its answer goes to the entry it names |
+| drain level | the slice's count of CHI operations in the AMO unit is the number of CHI operations in the queue. The port's drain flag is set by chi_rst_ni while that count is not zero and cleared at the step the count reaches zero |
 | data | values 0 to 3. The write data and operand of transaction t are t + 1, so stores and adds of different requests do not commute |
-| rst_ni | flushes the AMO queue and the tile's operation and zeroes the word. Zeroing ends at any later step |
+| rst_ni | flushes the AMO queue and the tile's operation, zeroes the word and clears the drain flag. The slice then stays in reset (rst_ni low and the first 3 cycles after it) and in the zeroing for any number of steps each |
 | chi_rst_ni | returns both link layers to STOP with no credit, drops the flits on the wires, clears the tracker and the partner, and leaves the AMO unit as it is |
 
-Requests carry their TxnID and the AMO unit's operations carry the TxnID and an orphan mark as check fields that the hardware does not have. Idle entries, idle transactions, empty channel and queue slots and unused flit fields are undefined to keep the state count down.
+Requests carry their TxnID and the AMO unit's operations carry the TxnID and an orphan mark (issued before a chi_rst_ni) as check fields that the hardware does not have. Idle entries, idle transactions, empty channel and queue slots and unused flit fields are undefined to keep the state count down.
 
 ### Properties
 
@@ -354,76 +356,81 @@ Requests carry their TxnID and the AMO unit's operations carry the TxnID and an 
 | no flit without a credit | every send asserts that the sender holds a credit, and every receive asserts that the receiver is not in STOP |
 | deactivation returns every credit | invariant: a link in STOP has no credit and no flit outstanding on any of its channels |
 | completion structure | the partner keeps each transaction's state. DBIDResp only once and only for a request with data, Comp only for WriteNoSnpPtl and AtomicStore after their data, CompData only for ReadNoSnp and AtomicLoad (after the data for AtomicLoad). A response for an idle transaction stops the run, so no request is completed twice |
-| completion after execution | every Comp, CompData or CompDBIDResp must find its request executed at the AMO unit or completed with an error by the reset rule |
-| errors | a completion carries an error exactly when its request is an alias 3 request, had not executed at rst_ni, or reached the port while rst_ni was low or the memory was being zeroed |
+| completion after execution | every Comp, CompData or CompDBIDResp must find its request executed at the AMO unit or completed with an error |
+| errors | a completion carries an error exactly when its request is an alias 3 request, had not executed at rst_ni, or reached the port while the slice was in reset. A request that reaches the port during the zeroing executes normally |
 | order | the model records each request as the port takes it. Every CHI operation that the AMO unit executes must be the oldest recorded one not yet executed, so a request completed with an error never reaches memory |
 | values | a reference word, updated by its own function of the opcode table in the recorded order and at the tile's operation, equals the word after every step, and the tile's result and every CompData value equal the reference value at execution |
-| stale answers | an entry that takes an answer for an operation from before chi_rst_ni stops the run |
+| stale answers | an entry that takes the answer of an operation issued before a chi_rst_ni stops the run |
 | deadlock freedom | stuck-mode deadlock detection, with one idle rule enabled only when nothing is outstanding |
 | progress | liveness: from every reachable state a state with no transaction outstanding, no busy entry, no operation in the AMO unit and no flit on the wires can be reached, and in it no recorded request is left |
 
 A lost flit leaves a transaction that never completes, which the progress check finds, and a duplicated one meets an idle transaction or entry.
 
-Cover points, each of which must be reached in the configurations that can reach it: write data ahead of an older request's data, a tile operation ahead of a CHI issue and between CHI operations, the partner deactivating with requests outstanding, the port deactivating with responses owed and reactivating to send them, the partner activating to follow the port, a request taken in DEACTIVATE, a REQ credit returned by link flit, a TXRSP credit reaching the port in DEACTIVATE and returned by link flit, a REQ credit held back for a busy entry, a full tracker, rst_ni with an operation in the AMO unit and with write data still owed, a request taken while the memory is zeroed, a data flit for an entry completed with an error, a write and a read completed with an error, chi_rst_ni with a CHI operation in the AMO unit, and the answer of that operation dropped, also by the generation bit of an entry that is waiting for its own answer, and an alias 3 request passing the AMO unit.
+Cover points, each of which must be reached in the configurations that can reach it: write data ahead of an older request's data, a tile operation ahead of a CHI issue and between CHI operations, the partner deactivating with requests outstanding, the port deactivating with responses owed and reactivating to send them, the partner activating to follow the port, a request taken in DEACTIVATE, a REQ credit returned by link flit, a TXRSP credit reaching the port in DEACTIVATE and returned by link flit, a REQ credit held back for a busy entry, a full tracker, a refused request completed while an older operation is in the AMO unit, rst_ni with an operation in the AMO unit and with write data still owed, a request taken while the slice is in reset and one taken during the zeroing, the zeroing ending with a request waiting to issue, a data flit for an entry completed with an error, a write and a read completed with an error, chi_rst_ni with a CHI operation in the AMO unit, the link coming up again while that operation is still there, its answer dropped, and a chi_rst_ni that brings the generation back to the value of an operation still in the AMO unit.
 
 ### Planted faults
 
-Each switch is false in the model and set to true in a build copy by `make -C dv/murphi chi-fault-SWITCH`. The checker runs on one thread, so the search is breadth first and the trace, kept as `dv/tests/cases/murphi/chi_<switch in lower case>_trace.txt`, is a shortest one.
+Each switch is false in the model and set to true in a build copy by `make -C dv/murphi chi-fault-SWITCH`. The checker runs on one thread, so the search is breadth first and the trace, kept as `dv/tests/cases/murphi/chi/chi_<switch in lower case>_trace.txt`, is a shortest one. The CHI traces have a folder of their own because the port's RTL, and with it their top-level replays, does not exist yet.
 
-| switch | fault | check that fails | steps |
-|---|---|---|---|
-| `ISSUE_ANY_READY` | any waiting entry whose data is present may issue, not only the oldest | execution order differs from request order | 11 |
-| `COMP_WITH_DBID` | WriteNoSnpPtl and AtomicStore get CompDBIDResp in place of DBIDResp | completion before execution | 9 |
-| `CREDIT_BUSY_ENTRY` | the REQ credit count treats an entry as free once its answer is in, before its completion is sent | REQ credits only against free entries | 13 |
-| `GEN_NOT_CHECKED` | the entry takes an AMO answer without comparing the generation bit | AMO answer from before the reset taken | 16 |
-| `NO_TX_REACTIVATION` | the port raises TXLINKACTIVEREQ only to follow its receive link, never for responses it owes | deadlock | 18 |
+| switch | configuration | fault | check that fails | steps |
+|---|---|---|---|---|
+| `ISSUE_ANY_READY` | `chi_port` | any waiting entry whose data is present may issue, not only the oldest | execution order differs from request order | 11 |
+| `COMP_WITH_DBID` | `chi_port` | WriteNoSnpPtl and AtomicStore get CompDBIDResp in place of DBIDResp | completion before execution | 9 |
+| `CREDIT_BUSY_ENTRY` | `chi_port` | the REQ credit count treats an entry as free once its answer is in, before its completion is sent | REQ credits only against free entries | 12 |
+| `GEN_NOT_CHECKED` | `chi_port` | the entry takes an AMO answer without comparing the generation, and `NO_DRAIN_WAIT` is set as well | AMO answer from before the reset taken | 16 |
+| `NO_TX_REACTIVATION` | `chi_port` | the port raises TXLINKACTIVEREQ only to follow its receive link, never for responses it owes | deadlock | 19 |
+| `NO_DRAIN_WAIT` | `chi_port_reuse` | REQ credits resume after chi_rst_ni without waiting for the AMO unit to drain | AMO answer from before the reset taken | 17 |
+
+`GEN_NOT_CHECKED` is planted together with `NO_DRAIN_WAIT` because the drain rule alone keeps every stale answer from a new entry. Two development runs of `chi_port` with one switch each showed this: with `GEN_NOT_CHECKED` alone no error was found (2,920,303 states), and with `NO_DRAIN_WAIT` alone none either (3,094,609 states), because one chi_rst_ni changes the generation. `chi_port_reuse` with `GEN_NOT_CHECKED` alone also found no error (3,970,877 states). These three runs are not make targets.
 
 The traces run as follows, each with a directed top-level test that uses the testbench's CHI partner model.
 
 - `ISSUE_ANY_READY`: two ReadNoSnp to one word are taken back to back, and the second is issued first. Test: two requests to one word in consecutive cycles with the older one's write data held back, for each pair of opcodes, checking the order of the AMO unit's inputs and the values returned.
 - `COMP_WITH_DBID`: a WriteNoSnpPtl is answered before its data has been sent. Test: a write whose data the partner holds back, checking that no Comp arrives before the data and that DBIDResp comes first.
-- `CREDIT_BUSY_ENTRY`: two ReadNoSnp take two entries, the first executes, and a third REQ credit is sent while one entry is free. Test: withhold TXDAT credits until every entry holds a ReadNoSnp or AtomicLoad whose answer is in, and check that RXREQLCRDV stays low until a CompData is sent.
-- `GEN_NOT_CHECKED`: a ReadNoSnp is issued to the AMO unit, chi_rst_ni is pulsed, the link comes up again, and a new ReadNoSnp takes the same entry and is issued behind the old operation, whose answer the entry then takes. Test: chi_rst_ni while an operation is held in the AMO unit by a stalled mesh output, then a request to the same entry in the first cycles after the link is back, checking its CompData against the reference model.
+- `CREDIT_BUSY_ENTRY`: a ReadNoSnp to alias 3 and a ReadNoSnp take two entries, the refused one passes the issue point, and a third REQ credit is sent while only one entry is free. Test: withhold TXDAT credits until every entry holds a request that has passed the issue point, refused ones among them, and check that RXREQLCRDV stays low until a CompData is sent.
+- `GEN_NOT_CHECKED`: a ReadNoSnp is issued to the AMO unit, chi_rst_ni is pulsed, the link comes up again and gets a REQ credit at once, and a new ReadNoSnp takes the same entry and is issued behind the old operation, whose answer the entry then takes. Test: none at the pins, because the drain rule hides the generation check. A unit test of the port can drive an answer with an old generation into an entry that waits for one and check that it is dropped.
 - `NO_TX_REACTIVATION`: the partner sends a WriteNoSnpPtl and a ReadNoSnp and takes its transmit link down at once, the port follows, and both links stop with the write's DBIDResp owed and the read waiting behind it in request order. The trace first uses up the tile operation and both resets, because the stuck check needs every other rule disabled. Test: the partner deactivates in the cycle after its last request, and the port must bring its transmit link up and complete both.
+- `NO_DRAIN_WAIT`: a ReadNoSnp is issued to the AMO unit, chi_rst_ni is pulsed twice so that the generation wraps, the link comes up and gets a REQ credit at once, and a new ReadNoSnp takes the same entry and is issued behind the old operation, whose answer the entry then takes. Test: pulse chi_rst_ni while a CHI ReadNoSnp is inside the AMO unit, with tile AMOs keeping the unit busy and the mesh output full, bring the link up at once, and check with an assertion on the slice's count that no REQ credit is sent while the count is above zero. Then send a ReadNoSnp to the same word with a tile AMO that changes the word between the two, and check that exactly one CompData arrives with the reference model's value. Repeat with eight chi_rst_ni pulses in a row, so that the 3-bit generation wraps.
 
 ### Results
 
-Measured with `make -C dv/murphi chi` and `make -C dv/murphi chi-faults` while the layout of another job ran on the same machine (load average 8 to 15 on 8 cores). Peak memory is from separate runs of the same verifiers under `/usr/bin/time`.
+Measured with `make -C dv/murphi chi chi-faults`, which took 4 min 38 s and generated and compiled every verifier it ran, while other jobs kept the load of the shared machine between 3 and 6 on 8 cores. Peak memory is from separate runs of the same verifiers under `/usr/bin/time`.
 
 | target | states | rules fired | check time | peak memory |
 |---|---|---|---|---|
-| `chi_port` | 4,129,231 | 20,425,217 | 31 to 82 s | 297 MB |
-| `chi_port_full` | 5,362,992 | 23,374,520 | 128 to 131 s | 372 MB |
-| `chi_port_reuse` | 3,621,788 | 15,996,189 | 64 to 73 s | 280 MB |
-| `chi-fault-ISSUE_ANY_READY` | fails after 11 steps, 11,817 states | | under 1 s | |
-| `chi-fault-COMP_WITH_DBID` | fails after 9 steps, 1,421 states | | under 1 s | |
-| `chi-fault-CREDIT_BUSY_ENTRY` | fails after 13 steps, 47,989 states | | 1 s | |
-| `chi-fault-GEN_NOT_CHECKED` | fails after 16 steps, 241,051 states | | 2 s | |
-| `chi-fault-NO_TX_REACTIVATION` | fails after 18 steps, 762,954 states | | 8 s | |
+| `chi_port` | 2,920,303 | 14,730,939 | 52 to 55 s | 200 MiB |
+| `chi_port_full` | 4,661,004 | 20,352,251 | 115 to 116 s | 318 MiB |
+| `chi_port_reuse` | 3,970,877 | 18,069,437 | 68 to 69 s | 281 MiB |
+| `chi-fault-ISSUE_ANY_READY` | fails after 11 steps, 10,788 states | | under 1 s | |
+| `chi-fault-COMP_WITH_DBID` | fails after 9 steps, 1,402 states | | under 1 s | |
+| `chi-fault-CREDIT_BUSY_ENTRY` | fails after 12 steps, 22,461 states | | under 1 s | |
+| `chi-fault-GEN_NOT_CHECKED` | fails after 16 steps, 177,592 states | | 2 s | |
+| `chi-fault-NO_TX_REACTIVATION` | fails after 19 steps, 679,698 states | | 8 s | |
+| `chi-fault-NO_DRAIN_WAIT` | fails after 17 steps, 114,656 states | | 2 s | |
 
-`make -C dv/murphi chi` took 4 min 57 s and `chi-faults` 33 s, each generating and compiling every verifier it runs. In development, the model with 3 requests and rst_ni (without chi_rst_ni) reached the 2 GB limit after 219 s with 25 million states explored, 3 requests with chi_rst_ni and the tile operation took 294 s for 12,667,802 states, and a first form with 3 requests, both resets and credits in flight on every channel had explored 23 million states when it reached 300 s. They were cut down to the three configurations above.
+State counts are the same in every run, and check times depend on the load. In development, the model with 3 requests and rst_ni (without chi_rst_ni) reached the 2 GB limit after 219 s with 25 million states explored, 3 requests with chi_rst_ni and the tile operation took 294 s for 12,667,802 states, and a first form with 3 requests, both resets and credits in flight on every channel had explored 23 million states when it reached 300 s. They were cut down to the three configurations above. These figures come from the model's earlier form with a generation bit per entry.
 
 ### Counterexamples found during development
 
+Both cases come from the model's earlier form, in which each entry had one generation bit, flipped at every allocation. They show that a tag can match again while an operation from before chi_rst_ni is still in the AMO unit. Without a bound on the time an operation spends there, no tag of bounded width is enough by itself, and they are the reason for the drain rule (decision 13).
+
 #### 1. Generation bits cleared by chi_rst_ni
 
-Run with the generation bits in the tracker's reset domain, so that chi_rst_ni clears them with the rest of the tracker. Order: the partner sends a ReadNoSnp, which takes entry 0 (generation 1) and is issued to the AMO unit. chi_rst_ni clears the tracker and the bit. The link comes up, a new ReadNoSnp takes entry 0 again (generation 1) and is issued behind the old operation. The old operation executes and its answer matches entry 0. Failed: "AMO answer from before the reset taken". The new request would return the value read by the old one, and its own answer would later be dropped.
+Run with the generation bits in the tracker's reset domain, so that chi_rst_ni cleared them with the rest of the tracker. Order: the partner sends a ReadNoSnp, which takes entry 0 (generation 1) and is issued to the AMO unit, where it stays. chi_rst_ni clears the tracker and the bit. The link comes up, a new ReadNoSnp takes entry 0 again (generation 1) and is issued behind the old operation. The old operation executes and its answer matches entry 0. Failed: "AMO answer from before the reset taken". The new request would return the value read by the old one, and its own answer would later be dropped.
 
-Test: hold a CHI ReadNoSnp in the AMO unit behind a stalled mesh output, pulse chi_rst_ni, bring the link up and send a new ReadNoSnp to the same word, which takes the same entry, with a tile AMO that changes the word entering the AMO unit between the two. Check that exactly one CompData arrives and that its value is the reference model's.
+#### 2. Entry freed and taken again without passing the AMO unit
 
-#### 2. Error requests answered without the AMO unit
+Run with the bits kept over chi_rst_ni and every alias 3 request completed at once in the port, in a reuse configuration with one chi_rst_ni. Order: a ReadNoSnp takes entry 0 (generation 1) and is issued to the AMO unit, where it stays. chi_rst_ni clears the tracker. After the link comes up, a ReadNoSnp to alias 3 takes entry 0 (generation 0) and completes, which frees the entry, and a second ReadNoSnp takes entry 0 again (generation 1) and is issued behind the old operation, whose answer then matches. Failed: "AMO answer from before the reset taken". Cache maintenance requests, which also complete without the AMO unit, free their entries the same way.
 
-Run with every alias 3 request completed at once with an error, without passing the AMO unit, in the `chi_port_reuse` configuration. Order: a ReadNoSnp takes entry 0 (generation 1) and is issued to the AMO unit. chi_rst_ni clears the tracker. After the link comes up, a ReadNoSnp to alias 3 takes entry 0 (generation 0) and is completed with an error, which frees the entry, and a second ReadNoSnp takes entry 0 again (generation 1) and is issued behind the old operation, whose answer then matches. Failed: "AMO answer from before the reset taken". Cache maintenance requests, which complete with nothing to do, would free their entries the same way.
-
-Test: as in case 1, with a ReadNoSnp to alias 3 and a cache maintenance request sent after the link is back and before the ReadNoSnp that reuses the entry.
+With the drain rule both orders stop at the first REQ credit after chi_rst_ni, which waits until the old operation has left the AMO unit. The `NO_DRAIN_WAIT` trace is the same order with the one generation of the port, wrapped by a second chi_rst_ni, and its test above covers both cases.
 
 ### Decisions for the specification
 
-The Camiguin-SYNC architecture, section CHI far-atomic completer port, and the AMBA CHI Architecture Specification, Issue F.b, leave these points open. The model takes them as stated, and the numbers are kept stable so that other documents can refer to them.
+The Camiguin-SYNC architecture, section CHI far-atomic completer port, and the AMBA CHI Architecture Specification, Issue F.b, leave these points open. The model takes them as stated, and so does the interface specification. The numbers are kept stable so that other documents can refer to them.
 
 | number | decision |
 |---|---|
-| 1 | The port sends a REQ credit only while its receive link is in RUN, rst_ni is high and the memory is not being zeroed. REQ credits sent and not yet returned never exceed the credit limit or the free tracker entries. An entry is busy from its REQ flit until its Comp or CompData is sent. |
+| 1 | The port sends a REQ credit only while its receive link is in RUN, the slice is neither in reset nor zeroing its memory, and no CHI operation from before a chi_rst_ni is left in the AMO unit (decision 13). REQ credits sent and not yet returned never exceed the credit limit or the free tracker entries. An entry is busy from its REQ flit until its Comp or CompData is sent. |
 | 2 | The port sends RXDAT credits in RUN up to their own limit, independently of the tracker, because every write data flit goes into the slot of the entry its DBID names. rst_ni does not stop them. |
 | 3 | The port keeps the output order of section B14.6.3.4. It raises RXLINKACTIVEACK only while TXLINKACTIVEREQ is high, lowers RXLINKACTIVEACK only while TXLINKACTIVEREQ is low, raises TXLINKACTIVEREQ only while RXLINKACTIVEACK is low and lowers TXLINKACTIVEREQ only while RXLINKACTIVEACK is high. |
 | 4 | The transmit link follows the receive link. The port raises TXLINKACTIVEREQ when its receive link enters ACTIVATE and lowers it when its receive link enters DEACTIVATE, whether or not responses are owed. It never starts a deactivation itself. |
@@ -431,23 +438,25 @@ The Camiguin-SYNC architecture, section CHI far-atomic completer port, and the A
 | 6 | A port with a busy entry raises TXLINKACTIVEREQ itself once both of its links are in STOP, and sends what it owes after the partner has brought both links to RUN. Decision 3 keeps it from doing so while its receive link is in DEACTIVATE. |
 | 7 | Requests and write data that reach the port while its receive link is in DEACTIVATE are served as in RUN. The receive link leaves DEACTIVATE when every REQ and RXDAT credit is back and TXLINKACTIVEREQ is low. |
 | 8 | A request takes the lowest-numbered free entry. DBIDResp is owed from allocation for every request with data and is sent once the transmit link is in RUN with a TXRSP credit. Responses of different entries have no order among themselves. |
-| 9 | Only the oldest entry that has not been issued may issue, once its data is present. A younger entry with its data waits behind an older one without. |
-| 10 | Comp or CompData is sent only after the entry's answer is in, its DBIDResp has been sent and its data has been accepted, and it frees the entry. It is never combined with DBIDResp. |
-| 11 | An entry takes an AMO answer only while it waits for one and its generation bit equals the one sent with the operation. Every other answer is dropped. |
-| 12 | Each entry has one generation bit, flipped at every allocation and sent with the operation. The bits are reset by rst_ni and not by chi_rst_ni. (Case 1) |
-| 13 | One bit is enough because every entry allocated after chi_rst_ni sends an operation through the AMO unit behind any operation from before that reset (decision 18), so the entry cannot be allocated twice while an old answer is still to come. rst_ni flushes the AMO unit, so no operation outlives it. |
-| 14 | rst_ni alone completes every entry whose answer is not yet in with a non-data error, after its DBIDResp and its data, and its operation never reaches memory. An entry whose answer is in completes normally, because its operation executed before the reset. |
-| 15 | A request that reaches the port while rst_ni is low or the memory is being zeroed, with a credit sent before rst_ni, is completed with a non-data error and never issued. |
+| 9 | Only the oldest entry that has not passed the issue point may pass it, once its data is present. A younger entry with its data waits behind an older one without. |
+| 10 | Comp or CompData is sent only after the entry's answer is in (or, for a request that does not execute, after it has passed the issue point), its DBIDResp has been sent and its data has been accepted, and it frees the entry. It is never combined with DBIDResp. |
+| 11 | An entry takes an AMO answer only while it waits for one and the answer carries the port's current generation. Every other answer is dropped. |
+| 12 | The port keeps one generation, 3 bits in the port and 1 bit in the model. Every reset of either kind advances it, it is reset only while rst_ni and chi_rst_ni are both low, and every operation carries it into the AMO unit. There are no generation bits per entry. |
+| 13 | After chi_rst_ni the port sends no REQ credit until every CHI operation issued before that reset has left the AMO unit. The slice counts the CHI operations in the AMO unit, up when one enters and down when its answer leaves, on rst_ni with the AMO unit, and gives the port a level that is high while the count is zero. The port does not rely on a bound for the time an operation spends in the AMO unit, and without one no generation of bounded width can do this alone. With this rule the generation is a second check, and a stale answer never meets a new entry even when the generation has wrapped. (Cases 1 and 2) |
+| 14 | rst_ni alone completes every entry whose operation has not executed with a non-data error, after its DBIDResp and its data, and that operation never reaches memory. An entry whose operation executed before the reset completes normally. rst_ni flushes the AMO unit and resets its count, so no operation outlives it. |
+| 15 | A request that reaches the port while rst_ni is low or in the first 3 cycles after it rises, with a credit sent before rst_ni, is completed with a non-data error and never executed. A request that reaches the port later, during the zeroing, waits at the issue point until the zeroing has ended and then executes. |
 | 16 | chi_rst_ni alone returns both link layers to STOP with no credit, clears the tracker, and lets CHI operations already in the AMO unit execute, dropping their answers. |
-| 17 | The port issues to the AMO unit, and the tile sends operations, only while the memory is not being zeroed. |
-| 18 | A request that the port completes without touching memory (a non-data error for alias 3, another slice or an unsupported opcode or size, and cache maintenance) still takes an entry and issues in request order to the AMO unit, as an operation that reads and writes nothing. Its completion waits for that operation's answer. While rst_ni is low or the memory is being zeroed such requests complete at once, because rst_ni has flushed the AMO unit. (Case 2) |
+| 17 | The port issues to the AMO unit, and the tile sends operations, only while the slice is neither in reset nor zeroing. |
+| 18 | A request that the port completes without touching memory (refused for alias 3, another slice or an unsupported opcode or size, and cache maintenance) never enters the AMO unit. It still takes an entry and passes the issue point in request order, and its completion is sent once it has passed. |
 
 ### Left out
 
 - Credits in flight on the wires. A credit reaches its transmitter in the cycle it is sent, and outbound flits reach the partner in the cycle they are sent. The late credit of section B14.5.1.1 is modelled on the outbound side only, where the partner may still send credits after TXLINKACTIVEREQ falls.
 - Protocol flits sent by the partner in DEACTIVATE. A flit still on the wire when the partner lowers TXLINKACTIVEREQ reaches the port in DEACTIVATE, which covers the port's side of that race.
-- FLITPEND, SACTIVE as signals, and cycle timing. TXSACTIVE is taken as "some entry busy", and RXSACTIVE is not read.
-- Error requests other than a ReadNoSnp to alias 3. Writes and atomics answered with an error, which also take DBIDResp and data, and cache maintenance are taken to follow decision 18 in the same way.
+- FLITPEND, SACTIVE as signals, and cycle timing. TXSACTIVE is taken as "some entry busy", and RXSACTIVE is not read. The drain level reaches the port in the step in which the last old operation leaves, where the hardware takes a cycle or two more.
+- The issue register. An operation waits at the head of the issue order until the AMO unit takes it, so a refused request behind it waits too, where the port can complete it earlier.
+- The issue point for entries hit by rst_ni. They complete as soon as their DBIDResp and data are done, without waiting for older entries to pass the issue point.
+- Refused requests other than a ReadNoSnp to alias 3, and cache maintenance. Writes and atomics that are refused, which also take DBIDResp and data, and cache maintenance, which completes with OK, take the same path through the issue point.
 - ReadReceipt, direct data and write transfers, DataSepResp, poison and DERR, Endian, wake modes, byte masks and sizes. Every operation is on one whole word.
 - The AMO unit's pipeline, bypass and ECC, which the RTL tests cover.
-- rst_ni with more than 2 requests, chi_rst_ni with 3 requests and the tile operation together, more than one deactivation, reset pulse or tile operation, and more than 3 entries or 2 REQ credits.
+- rst_ni with more than 2 requests, chi_rst_ni with 3 requests and the tile operation together, rst_ni and chi_rst_ni together with 3 requests, more than one deactivation, rst_ni pulse or tile operation, more than two chi_rst_ni pulses, and more than 3 entries or 2 REQ credits. A generation of 3 bits is not modelled, because the 1-bit generation wraps after two pulses and the drain rule does not depend on its width.

@@ -1407,14 +1407,14 @@ section B14, in both directions. On RXREQ it keeps at most 15 L-credits
 outstanding at the partner, the maximum of section B14.2.1, and never more
 than the tracker entries that are free and not yet promised to an earlier
 credit. So every REQ flit that the partner sends with a credit finds a free
-entry, and the port never sends RetryAck. On RXDAT it keeps 15 credits out
-and returns each one no later than two cycles after the flit that used it,
+entry, and the port never sends RetryAck. REQ credits also wait after either
+reset, as described under port resets. On RXDAT it keeps 15 credits out and
+returns each one no later than two cycles after the flit that used it,
 whatever the state of the tracker, because every data flit has its entry's
 slot waiting. A data flit whose entry expects no more data is dropped, and
-its credit is returned all the same. A link flit on RXREQ or RXDAT hands
-its credit back to the port. On TXRSP and TXDAT the
-port sends a flit only with a credit from the partner, and it can hold up to
-15 of each.
+its credit is returned all the same. A link flit on RXREQ or RXDAT hands its
+credit back to the port. On TXRSP and TXDAT the port sends a flit only with
+a credit from the partner, and it can hold up to 15 of each.
 
 The transmit link follows the receive link. When chi_rxlinkactivereq_i
 rises with both links in STOP, the port raises chi_txlinkactivereq_o and
@@ -1452,10 +1452,18 @@ ignores the pending inputs of its receive channels.
 Port resets
 -----------
 
-Every operation that the port issues to the AMO unit carries a 3-bit
-generation, which a reset of either kind advances. An answer whose
-generation is not the port's current one is dropped, so no response for a
-request from before a reset reaches the partner after it.
+No response for a request from before a reset of either kind reaches the
+partner after it, and no answer of the AMO unit for such a request is taken
+by a tracker entry allocated after it. rst_ni empties the AMO unit, and
+after chi_rst_ni the port sends no REQ credit until the AMO unit has
+drained, as described under chi_rst_ni alone. The port makes no assumption
+about how long the AMO unit holds an operation.
+
+Every operation that the port issues to the AMO unit also carries a 3-bit
+generation, which a reset of either kind advances. An answer is dropped
+when its generation is not the port's current one or when its entry is not
+waiting for an answer. The generation is a second check, and the wait after
+chi_rst_ni keeps old answers from new entries even when it has wrapped.
 
 chi_rst_ni alone
 ~~~~~~~~~~~~~~~~
@@ -1465,11 +1473,22 @@ CHI output of the slice is low, so the port accepts no flit and issues no
 credit. Its tracker and link layer are cleared, and both links are in STOP
 afterwards. The slice keeps serving the mesh. An operation that the port
 issued to the AMO unit before the reset still executes and wakes its
-waiters, and its answer is dropped. A partner that raises
-chi_rxlinkactivereq_i in the first cycle after chi_rst_ni rises, or holds it
-high from the reset, is acknowledged by the fifth cycle after chi_rst_ni
-rises at the latest, counting as for rst_ni below. The link then runs
-normally, and the first request it carries is served like any other.
+waiters, and its answer is dropped.
+
+The slice counts the CHI operations inside its AMO unit, one up when the
+unit takes an operation from the port and one down when the unit's answer
+to it leaves, and gives the port a level that is high while the count is
+zero. The count is reset with the AMO unit by rst_ni, and chi_rst_ni leaves
+it as it is. After chi_rst_ni the port sends no REQ credit until it has seen
+that level high. The partner holds no REQ credit after the reset, so no new
+CHI operation enters the AMO unit in the meantime, and the level rises once
+every operation from before the reset has left.
+
+A partner that raises chi_rxlinkactivereq_i in the first cycle after
+chi_rst_ni rises, or holds it high from the reset, is acknowledged by the
+fifth cycle after chi_rst_ni rises at the latest, counting as for rst_ni
+below. The link then runs normally, and its first REQ credit waits for the
+level as above. The first request it carries is served like any other.
 
 rst_ni alone at the port
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1489,6 +1508,8 @@ NDERR completion, depending on whether its operation had executed. A
 request that arrives later waits at the issue point until the zeroing has
 ended and then executes normally. A request completed with NDERR because of
 rst_ni is neither logged nor counted, even one that would have been refused.
+Because rst_ni empties the AMO unit and resets its count of CHI operations,
+it also ends a wait for the AMO unit that a chi_rst_ni started.
 
 The first cycle after rst_ni rises is the first cycle at whose end rst_ni
 is sampled high, and it counts as cycle one of the three above.
@@ -1525,14 +1546,28 @@ operation logs EccCorrected and EccFatal.
 Protocol model
 --------------
 
-The port's messages are modelled in Murphi, with 3 tracker entries, 2 REQ
-credits and one credit on each other channel, one tile operation on the
-same word, one deactivation by the partner and one pulse of each reset. The
-model's writer had to fix the points below, and this specification keeps
+The port's messages are modelled in Murphi, one message at a time, against
+a partner that sends ReadNoSnp, WriteNoSnpPtl, AtomicStore ADD and
+AtomicLoad ADD to one word and ReadNoSnp to alias 3. The model has 3 tracker
+entries, 2 REQ credits, one credit on each other channel, one tile operation
+on the same word and a generation of 1 bit. Its AMO unit holds an operation
+for any number of steps. It checks the credit counts and that REQ credits
+never exceed the free entries, activation and deactivation with every
+credit returned, the responses of every transaction, that every completion
+follows the execution of its request, that the word is changed in request
+order and equals a reference, that no answer from before a reset is taken
+by an entry taken after it, freedom from deadlock, and that every
+transaction can complete. It was run with 2 requests and one pulse of each
+reset, with 3 requests that fill the tracker, and with 3 requests around
+two pulses of chi_rst_ni, which wrap the generation while an operation from
+before both is still in the AMO unit. No run found an error.
+
+The model's writer had to fix the points below, and this specification keeps
 them:
 
 * REQ credits go out only in receive RUN, outside the subsystem reset and
-  the zeroing after it, and never more than the free entries allow. DAT
+  the zeroing after it, after chi_rst_ni only once the AMO unit holds no CHI
+  operation from before it, and never more than the free entries allow. DAT
   credits are tied to nothing but their limit.
 * The four LINKACTIVE outputs keep the order of section B14.6.3.4, the
   transmit link follows the receive link in both directions, only link
@@ -1541,35 +1576,31 @@ them:
 * Requests and data that arrive during a deactivation are served.
 * A request takes the lowest-numbered free entry, and entries pass the
   issue point strictly in request order, so an entry whose data is present
-  waits behind an older one whose data is not.
+  waits behind an older one whose data is not. A refused request completes
+  there without entering the AMO unit.
 * A completion leaves only after the operation's answer, the request's
   DBIDResp and all its data, and it frees the entry.
-* The port takes an answer only for an entry that is waiting for one and
-  only with the generation that the operation carried.
+* The port keeps one generation, not one per entry, and takes an answer only
+  for an entry that is waiting for one and only with the current generation.
 * Under rst_ni alone an entry whose operation has not executed completes
   with NDERR after its DBIDResp and data, and one whose operation executed
-  completes normally. Under chi_rst_ni alone the operations already issued
-  still execute, and their answers are dropped.
+  completes normally. A request that arrives while rst_ni is low or in the
+  first three cycles after it completes with NDERR, and one that arrives
+  during the zeroing waits and executes. Under chi_rst_ni alone the
+  operations already issued still execute, and their answers are dropped.
 
-The model and this specification differ in two points. The model keeps one
-generation bit per entry, flipped at each allocation and cleared by rst_ni
-only, and it finds that such a bit fails once an entry can be freed and
-reused twice while an operation from before a chi_rst_ni still waits in the
-AMO unit. The port instead keeps one generation per reset, as described
-under port resets. No CHI operation waits inside the AMO unit, because the
-one waiting to enter stays in the port's issue register, which chi_rst_ni
-clears, and an operation the AMO unit has taken answers within 4 cycles.
-The port's first REQ credit after chi_rst_ni comes later than that. The
-model also completes with NDERR a request that arrives during the zeroing
-after rst_ni, where the port makes it wait and execute, as described under
-rst_ni alone at the port.
+With a tag kept per entry the model found that an entry freed and taken
+again, twice or through a refused request, meets the answer of an
+operation from before chi_rst_ni that is still in the AMO unit. That is the
+reason for the credit rule after chi_rst_ni. With the rule and without the
+generation check the model found no error, and without the rule a wrapped
+generation let the old answer through.
 
-The model leaves out cycle timing, FLITPEND and SACTIVE, the AMO unit's
-pipeline, bypass and ECC, and it has credits arrive in the cycle they are
-sent. Its operations are ReadNoSnp, a whole-word WriteNoSnpPtl and
-AtomicStore and AtomicLoad ADD on one word with values 0 to 3. Refused
-requests, ReadReceipt, direct transfers, DataSepResp, poison and DERR,
-Endian, wake modes and byte masks are not in it.
+The model leaves out cycle timing, FLITPEND and SACTIVE, the issue register,
+the AMO unit's pipeline, bypass and ECC, and it has credits arrive in the
+cycle they are sent. Refused requests other than a ReadNoSnp to alias 3,
+cache maintenance, ReadReceipt, direct transfers, DataSepResp, poison and
+DERR, Endian, wake modes and byte masks are not in it.
 
 Bounds
 ------

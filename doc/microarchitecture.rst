@@ -1457,8 +1457,8 @@ transmit  DEACTIVATE  txlinkactiveack is low, to STOP
 ========  ==========  ========================================================
 
 Four credit counters of 4 bits hold the credits on each channel. On the
-receive side they count the credits given to the partner and not yet used
-by a protocol flit or returned by a link flit. REQ credits are drawn from a
+receive side they count the credits given to the partner and not yet used by
+a protocol flit or returned by a link flit. REQ credits are drawn from a
 pool of tracker entries that the port offers with one ``req_credit_i`` pulse
 per free entry, each entry once, and all 32 after chi_rst_ni. A REQ credit
 is sent, one per cycle, in receive RUN while the pool is not empty, the REQ
@@ -1466,12 +1466,14 @@ count is below 15 and ``req_hold_i`` is low. Each credit takes one entry
 from the pool, and a ReqLCrdReturn link flit puts it back, so the pool and
 the outstanding credits never exceed the free entries and every REQ flit
 finds one. The port holds credits back with ``req_hold_i`` from the
-subsystem reset until the zeroing has ended. A DAT credit is sent whenever
-the DAT count is below 15 in receive RUN, so a credit used by a flit at the
-pins in cycle d is given back with LCRDV high in cycle d + 2. On the
-transmit side the counters hold the partner's credits. In transmit
-DEACTIVATE the link sends a link flit on each channel in every cycle in
-which it holds a credit there, and takes no flit from the port.
+subsystem reset until the zeroing has ended, and from chi_rst_ni until the
+slice's AMO unit holds no CHI operation from before it (see port resets). A
+DAT credit is sent whenever the DAT count is below 15 in receive RUN, so a
+credit used by a flit at the pins in cycle d is given back with LCRDV high
+in cycle d + 2. On the transmit side the counters hold the partner's
+credits. In transmit DEACTIVATE the link sends a link flit on each channel
+in every cycle in which it holds a credit there, and takes no flit from the
+port.
 
 The FLITPEND outputs are registered copies of txlinkactiveack, so they are
 high in every cycle before a flit can be sent. TXSACTIVE is ``sactive_i``
@@ -1662,6 +1664,22 @@ are low. The generation advances in the first cycle in which either
 synchronized reset is active after a cycle in which neither was, and every
 request in the issue register carries it in its tag.
 
+After chi_rst_ni the port holds REQ credits back until every CHI operation
+that it issued before the reset has left the AMO unit. ``cmg_slice`` keeps a
+3-bit count of the CHI operations inside the AMO unit, which is more than
+the unit's stages and hold register can take. The count goes up in a cycle
+in which the arbiter's grant of the port's issue register is taken and down
+in a cycle in which ``chi_ans_valid_o`` is high, and both can happen in one
+cycle. It is reset by rst_ni with the AMO unit, and chi_rst_ni does not
+touch it. Its registered zero flag reaches the port as ``chi_amo_idle_i``.
+The port's drain flag is set by chi_rst_ni (its reset value is 1) and
+cleared in the first cycle in which ``chi_amo_idle_i`` is high, and
+``req_hold_i`` is high while it is set. The partner holds no REQ credit
+after chi_rst_ni, so no new CHI operation can enter the AMO unit while the
+flag is set, and the count then covers only operations from before the
+reset. The generation check stays as a second check, and the drain keeps a
+stale answer from every new entry even when the generation has wrapped.
+
 The port sees the subsystem reset and the AMO unit's init_done through
 two-stage synchronizers of its own (``cmg_sync``, reset by the port's
 reset), because both fall asynchronously with rst_ni. While the synchronized
@@ -1676,6 +1694,8 @@ entries are not produced.
 The link flops keep the link up through rst_ni, because they are on the
 port's own reset. The AMO unit's answer register is on rst_ni, so an answer
 that was in flight at the reset is lost, which the killed marking covers.
+rst_ni also clears the count, so a drain that a chi_rst_ni started ends
+with it.
 
 AMO unit changes
 ----------------
@@ -1743,7 +1763,9 @@ request of its tile.
 
 The answer split is wiring. Tile answers leave the AMO unit on its response
 port to ``cmg_slice_merge`` as before, and CHI answers on ``chi_ans_o`` to
-the port. The port becomes a fourth source of ``cmg_slice_errors``, so the
+the port. ``cmg_slice`` also keeps the count of CHI operations in the AMO
+unit and drives ``chi_amo_idle_i`` of the port, as described under port
+resets. The port becomes a fourth source of ``cmg_slice_errors``, so the
 drop count ``SliceDropW`` grows to 3 bits. ``cmg_slice_event_t`` gains the
 strobes ``chi_op``, from the AMO unit, and ``chi_err``, from the port when a
 completion with DERR or NDERR leaves, and ``cmg_csr`` counts them in CHI_OP

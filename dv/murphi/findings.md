@@ -399,7 +399,7 @@ Measured with `make -C dv/murphi chi chi-faults`, which took 4 min 38 s and gene
 | target | states | rules fired | check time | peak memory |
 |---|---|---|---|---|
 | `chi_port` | 2,920,303 | 14,730,939 | 52 to 55 s | 200 MiB |
-| `chi_port_full` | 4,661,004 | 20,352,251 | 115 to 116 s | 318 MiB |
+| `chi_port_full` | 4,661,004 | 20,352,251 | 115 to 127 s | 318 MiB |
 | `chi_port_reuse` | 3,970,877 | 18,069,437 | 68 to 69 s | 281 MiB |
 | `chi-fault-ISSUE_ANY_READY` | fails after 11 steps, 10,788 states | | under 1 s | |
 | `chi-fault-COMP_WITH_DBID` | fails after 9 steps, 1,402 states | | under 1 s | |

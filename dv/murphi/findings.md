@@ -394,7 +394,7 @@ The traces run as follows, each with a directed top-level test that uses the tes
 
 ### Results
 
-Measured with `make -C dv/murphi chi chi-faults`, which took 4 min 38 s and generated and compiled every verifier it ran, while other jobs kept the load of the shared machine between 3 and 6 on 8 cores. Peak memory is from separate runs of the same verifiers under `/usr/bin/time`.
+Measured with two runs of `make -C dv/murphi chi chi-faults`. The first generated and compiled every verifier and took 4 min 38 s at a load of 3 to 6 on 8 cores, and the second reused them and took 4 min 48 s while a layout raised the load to 10 to 16. Peak memory is from separate runs of the same verifiers under `/usr/bin/time`.
 
 | target | states | rules fired | check time | peak memory |
 |---|---|---|---|---|

@@ -8,7 +8,9 @@ that meet on the same state, full tables and queues, errors and resets in
 mid-operation, and the latency and size budgets. Every fault below was shown
 with its failing case, and the architecture was then fixed. Rows W1 to W4
 come from the same review of the plan for shared and exclusive queue locks,
-and rows W5 and W6 from that review of its specification.
+and rows W5 and W6 from that review of its specification. Rows C1 to C6
+come from the review of the plan for the CHI far-atomic completer port, whose
+RTL is not yet written, so most of them name no run yet.
 Faults found in later changes follow in the second table, in the same form.
 
 Test names are those of the test lists of ``dv/``, which the Camiguin-SYNC
@@ -259,6 +261,66 @@ Architecture
        the waiter's W beat that still hold, or are not yet granted, 2h + 4
        cycles after it. The limit stays tiles - 1.
      - top_rw_fairness_small, top_rw_fairness_large
+   * - C1
+     - The CHI port's wake alias sat in address bits [15:14], inside the
+       slice field [16:14]. A wake-one AtomicStore ADD for word w of slice 0
+       is routed to slice 1, whose port adds to its own word w, and slices 3
+       and 7 answer every request with an error.
+     - high
+     - The alias is bits [18:17], above the slice field, and the system map
+       routes on [16:14] only. Alias 3 and another slice's address are
+       refused with NDERR and touch nothing.
+     - Not yet covered. The top-level test of every alias on every slice of
+       both builds waits for the port's RTL.
+   * - C2
+     - Byte-swapping only the operand of a big-endian atomic in the port
+       corrupts the word: memory bytes 00 00 00 FF plus operand bytes 00 00
+       00 01 give 01 00 00 FF instead of 00 00 01 00, and min and max go
+       wrong the same way.
+     - high
+     - The Endian bit travels to the AMO unit, whose execute stage reverses
+       the old value and the operand within the size for ADD and the four
+       min and max operations, and the new value before encode.
+     - Not yet covered. The directed tests of every arithmetic operation in
+       both endians wait for the AMO unit's change and the port.
+   * - C3
+     - With the port on rst_ni, a subsystem reset drops RXLINKACTIVEACK
+       while the partner still requests, zeroes credit counts the partner
+       holds, and loses an outstanding CompData.
+     - high
+     - The link layer and tracker are reset by chi_rst_ni. rst_ni alone
+       withholds REQ credits and completes every outstanding entry with its
+       full structure. Answers from before either reset are dropped by a
+       generation, and after chi_rst_ni no REQ credit is given until the AMO
+       unit holds no CHI operation from before it.
+     - make model (chi_port and chi_port_reuse, and the planted faults
+       GEN_NOT_CHECKED and NO_DRAIN_WAIT, which must fail), chi_link_reset
+       and the chi_link proof for the link layer alone. The top-level reset
+       tests wait for the port's RTL.
+   * - C4
+     - Sixteen tracker entries hold about 0.67 operations per cycle at a
+       partner turnaround of 4 cycles, and sixteen REQ credits break the
+       CHI limit of 15.
+     - medium
+     - 32 entries, and at most 15 REQ credits outstanding.
+     - The chi_link proof and its concurrent assertions for the credit
+       limit. The throughput test waits for the port's RTL.
+   * - C5
+     - Combining DBIDResp and Comp as CompDBIDResp would let a requester see
+       a write complete before its data reaches the AMO unit, so a tile
+       could read the old value afterwards.
+     - medium
+     - Completion only after execution, so writes take two TXRSP flits and
+       run at one per two cycles.
+     - make model (the planted fault COMP_WITH_DBID, which must fail). The
+       throughput test waits for the port's RTL.
+   * - C6
+     - WriteNoSnpFull always carries a whole 64-byte line in two data
+       flits, so it cannot be a one-word write.
+     - low
+     - It is refused with NDERR, and every data flit of a refused request
+       is still accepted and dropped.
+     - Not yet covered. The directed test waits for the port's RTL.
 
 Later changes
 =============

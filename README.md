@@ -125,7 +125,7 @@ build contains any of it yet (see the known issues).
 | `make test` | every Verilator build of `dv/*/builds.lst` and every test of `dv/*/tests.lst`, with line coverage and the cover points of `dv/coverage/`, each build and run printed with its wall and CPU seconds (`make build` and `make run-tests` do the two halves) |
 | `make coverage` | merges the coverage files that `make test` left and reports line, branch and cover-point figures for `rtl/` (`dv/coverage/report.py`) |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
-| `make model` | the Murphi models of the queue-lock protocol in both modes, the reference rule's counterexample and the planted protocol and bypass faults (rumur, outside CI) |
+| `make model` | the Murphi models of the queue-lock protocol in both modes and of the CHI port with its partner, the reference rule's counterexample and the planted protocol, bypass and port faults (rumur, outside CI) |
 | `make synth` | ASAP7 synthesis of a whole build (`SYNTH_TOP`, cmg_large unless set), the large units as parallel jobs (`SYNTH_JOBS`, 2 unless set), timed by OpenSTA at the slow corner (outside CI) |
 | `make pnr` | the stock OpenROAD flow for ASAP7 from `syn/orfs/config.mk` and `syn/orfs/constraints.sdc`, one unit after another (`PNR_UNIT`, every unit unless set), and `syn/orfs/pnr_report.py` over the results (outside CI) |
 | `make sta` | OpenSTA on the netlists of a `make synth` run (`SYNTH_TOP`), linked whole or around the nodes listed in `STA_NODES`: the worst setup path and the worst path that crosses units, with the port delays and between registers (outside CI) |
@@ -176,6 +176,7 @@ limits are the interface specification's.
 | same-set operations back to back | 1 per cycle | 800 operations in 800 cycles | qlock_same_set |
 | queue-lock home, shared and exclusive rules | 4 cycles | every rule answered in 4 cycles, and the second message of rule 2 (the link-only FWD) and of a closing rule 4 (the FWD after the COUNT) in 5, because the NI takes one flit per cycle | qlock_rw_rules |
 | Murphi message model, shared and exclusive modes (3 tiles, 2 locks, 3 acquires, and 4 tiles on 1 lock) | no violation | 385,051 and 243,405 states, no violation. Exclusive-only at the release 1.0 bounds: 558,173 states. The reference design's release rule fails in 7 steps, and each of 4 planted protocol faults fails | make model |
+| Murphi model of the CHI port and its partner (2 or 3 requests, a tile operation, link deactivation, rst_ni and chi_rst_ni) | no violation | 2,920,303, 4,661,004 and 3,970,877 states in three configurations, no violation, and each of 6 planted faults fails within 19 steps | make model |
 | Murphi home pipeline model, both modes | no violation | 945,655 states, no violation, and each of 13 planted bypass and decision faults fails within 10 cycles | make model |
 | formal proofs | ordering, exclusive ownership, nothing lost or duplicated, a bounded proof with its depth | 15 runs pass, 8 proofs by k-induction (router credit loop, buffer order, arbiter, switch, barrier releases, AMO serial order, the waiter's answers and wake order with a 4-entry table), the queue-lock home in both modes bounded at 9 steps, the range home's three properties bounded at 16, 14 and 15 cycles, and 3 cover runs. They took 312 s of CPU in all in the CI run below, the longest 79 s | make formal |
 | RTL line and branch coverage | 90% and 90% | 99.2% of lines (3,198 of 3,223 line points) and 98.7% of branches (1,166 of 1,181) over the whole suite with no exclusion, and all 343 cover points hit | make coverage |

@@ -176,6 +176,118 @@ package cmg_chi_pkg;
   localparam logic [ChiRespErrW-1:0] RespErrData = 2'b10;
   localparam logic [ChiRespErrW-1:0] RespErrNonData = 2'b11;
 
+
+  // tracker and AMO unit interface
+  localparam int unsigned ChiEntryW = $clog2(ChiTrackerEntries);
+  localparam int unsigned ChiGenerationW = 3;
+  localparam int unsigned ChiSliceW = 3;
+  localparam int unsigned ChiWindowW = 19;
+  localparam int unsigned ChiSlotW = 128;
+  localparam int unsigned ChiWordW = 64;
+  localparam int unsigned AmoTagW = ChiGenerationW + ChiEntryW;
+  localparam int unsigned AmoSyncAddrW = 17;
+
+  // AMO unit operation of a masked store, next to the tile operations 0 to 10
+  localparam logic [3:0] ChiOpStoreMasked = 4'd11;
+
+  typedef struct packed {
+    logic                    source;
+    logic [4:0]              mtype;
+    logic [5:0]              src;
+    logic [AmoTagW-1:0]      tag;
+    logic [AmoSyncAddrW-1:0] sync_addr;
+    logic [3:0]              op;
+    logic                    size64;
+    logic [1:0]              wake;
+    logic                    endian;
+    logic [7:0]              byte_mask;
+    logic [ChiWordW-1:0]     operand;
+    logic [ChiWordW-1:0]     compare;
+  } cmg_amo_in_t;
+
+  typedef struct packed {
+    logic [AmoTagW-1:0]  tag;
+    logic                uncorrectable;
+    logic [ChiWordW-1:0] value;
+  } cmg_chi_ans_t;
+
+  // how the issue stage builds the operand
+  typedef enum logic [2:0] {
+    ChiKindOther   = 3'd0,
+    ChiKindAtomic  = 3'd1,
+    ChiKindCompare = 3'd2,
+    ChiKindRead    = 3'd3,
+    ChiKindWrite   = 3'd4
+  } cmg_chi_kind_e;
+
+  // refusal reasons of the error log, 5 for poisoned write data
+  typedef enum logic [2:0] {
+    ChiReasonNone     = 3'd0,
+    ChiReasonOpcode   = 3'd1,
+    ChiReasonSize     = 3'd2,
+    ChiReasonAlias    = 3'd3,
+    ChiReasonSlice    = 3'd4,
+    ChiReasonPoisoned = 3'd5
+  } cmg_chi_reason_e;
+
+  // late TXRSP responses, sent from bit 0 up
+  localparam int unsigned ChiLateComp = 0;
+  localparam int unsigned ChiLateCompCmo = 1;
+  localparam int unsigned ChiLatePersist = 2;
+
+  // decoded request, as held by a tracker entry
+  typedef struct packed {
+    cmg_chi_kind_e            kind;
+    logic                     execute;
+    logic                     store;
+    cmg_chi_reason_e          reason;
+    logic [3:0]               op;
+    logic                     size64;
+    logic                     endian;
+    logic [1:0]               wake;
+    logic [ChiWindowW-1:0]    addr;
+    logic [ChiReqOpcodeW-1:0] opcode;
+    logic [ChiSizeW-1:0]      size;
+    logic                     early;
+    logic                     receipt;
+    logic                     direct;
+    logic [2:0]               late;
+    logic [1:0]               data_out;
+    logic                     data_sep;
+    logic                     data_read;
+    logic [1:0]               flits_due;
+    logic [ChiNodeIdW-1:0]    src_id;
+    logic [ChiTxnIdW-1:0]     txn_id;
+    logic [ChiNodeIdW-1:0]    return_nid;
+    logic [ChiTxnIdW-1:0]     return_txn_id;
+    logic [ChiQosW-1:0]       qos;
+    logic                     trace_tag;
+    logic [7:0]               pgroup_id;
+  } cmg_chi_entry_t;
+
+  // a completion handed from the tracker to the response side
+  typedef struct packed {
+    logic [ChiEntryW-1:0]   entry;
+    logic [ChiRespErrW-1:0] resp_err;
+    logic                   poison;
+    logic                   report;
+    logic [ChiWordW-1:0]    value;
+  } cmg_chi_done_t;
+
+  // addr field of a ChiRefused error record
+  typedef struct packed {
+    logic [9:0]               zero;
+    logic [3:0]               reason;
+    logic [ChiReqOpcodeW-1:0] opcode;
+    logic [ChiWindowW-1:0]    addr;
+  } cmg_chi_log_t;
+
+  localparam int unsigned ChiLogW = $bits(cmg_chi_log_t);
+
+  // the response data type reads these
+  localparam logic [ChiRespW-1:0] RespUniqueClean = 3'b010;
+  localparam logic [ChiRespW-1:0] RespInvalid = 3'b000;
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -7,61 +7,61 @@ module cmg_chi_port
     parameter type amo_in_t   = cmg_amo_in_t,
     parameter type ans_t      = cmg_chi_ans_t
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         chi_rst_ni,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          chi_rst_ni,
     input  logic         [ChiNodeIdW-1:0] node_id_i,
     input  logic         [ ChiSliceW-1:0] slice_i,
     // link layer
-    input  logic                         req_valid_i,
-    input  req_flit_t                    req_i,
-    output logic                         req_credit_o,
-    output logic                         req_hold_o,
-    input  logic                         rx_dat_valid_i,
-    input  dat_flit_t                    rx_dat_i,
-    output logic                         rsp_valid_o,
-    input  logic                         rsp_ready_i,
-    output rsp_flit_t                    rsp_o,
-    output logic                         tx_dat_valid_o,
-    input  logic                         tx_dat_ready_i,
-    output dat_flit_t                    tx_dat_o,
-    output logic                         owed_o,
-    output logic                         sactive_o,
+    input  logic                          req_valid_i,
+    input  req_flit_t                     req_i,
+    output logic                          req_credit_o,
+    output logic                          req_hold_o,
+    input  logic                          rx_dat_valid_i,
+    input  dat_flit_t                     rx_dat_i,
+    output logic                          rsp_valid_o,
+    input  logic                          rsp_ready_i,
+    output rsp_flit_t                     rsp_o,
+    output logic                          tx_dat_valid_o,
+    input  logic                          tx_dat_ready_i,
+    output dat_flit_t                     tx_dat_o,
+    output logic                          owed_o,
+    output logic                          sactive_o,
     // AMO unit
-    output logic                         amo_valid_o,
-    input  logic                         amo_ready_i,
-    output amo_in_t                      amo_o,
-    input  logic                         ans_valid_i,
-    input  ans_t                         ans_i,
-    input  logic                         amo_idle_i,
-    input  logic                         init_done_i,
+    output logic                          amo_valid_o,
+    input  logic                          amo_ready_i,
+    output amo_in_t                       amo_o,
+    input  logic                          ans_valid_i,
+    input  ans_t                          ans_i,
+    input  logic                          amo_idle_i,
+    input  logic                          init_done_i,
     // error funnel and counters
-    output logic                         log_valid_o,
-    output cmg_chi_log_t                 log_o,
-    output logic                         error_o
+    output logic                          log_valid_o,
+    output cmg_chi_log_t                  log_o,
+    output logic                          error_o
 );
 
-  logic                                             rst_active;
-  logic                                             init_done;
-  logic                                             generation_rst_n;
-  logic           [       ChiGenerationW-1:0]       generation_q;
-  logic                                             reset_seen_q;
-  logic                                             drain_q;
-  cmg_chi_entry_t                                   alloc_entry;
-  logic           [            ChiEntryW-1:0]       alloc_index;
-  cmg_chi_entry_t [    ChiTrackerEntries-1:0]       entries;
-  logic           [    ChiTrackerEntries-1:0]       early_owed;
-  logic                                             done_valid;
-  cmg_chi_done_t                                    done;
-  logic                                             early_sent;
-  logic           [            ChiEntryW-1:0]       early_index;
-  logic                                             rsp_release;
-  logic           [            ChiEntryW-1:0]       rsp_release_index;
-  logic                                             dat_release;
-  logic           [            ChiEntryW-1:0]       dat_release_index;
-  logic                                             busy;
-  logic                                             flits_owed;
-  logic           [       ChiEntryCountW-1:0]       free_count;
+  logic                                   rst_active;
+  logic                                   init_done;
+  logic                                   generation_rst_n;
+  logic           [   ChiGenerationW-1:0] generation_q;
+  logic                                   reset_seen_q;
+  logic                                   drain_q;
+  cmg_chi_entry_t                         alloc_entry;
+  logic           [        ChiEntryW-1:0] alloc_index;
+  cmg_chi_entry_t [ChiTrackerEntries-1:0] entries;
+  logic           [ChiTrackerEntries-1:0] early_owed;
+  logic                                   done_valid;
+  cmg_chi_done_t                          done;
+  logic                                   early_sent;
+  logic           [        ChiEntryW-1:0] early_index;
+  logic                                   rsp_release;
+  logic           [        ChiEntryW-1:0] rsp_release_index;
+  logic                                   dat_release;
+  logic           [        ChiEntryW-1:0] dat_release_index;
+  logic                                   busy;
+  logic                                   flits_owed;
+  logic           [   ChiEntryCountW-1:0] free_count;
 
   // subsystem reset and zeroing, seen through synchronizers of the port's own
   cmg_sync #(

@@ -18,32 +18,32 @@ module cmg_chi_port_decode
   localparam logic [ChiSizeW-1:0] Size64 = 3'd6;
   localparam logic [1:0] AliasRefused = 2'd3;
 
-  logic [ChiReqOpcodeW-1:0] opcode;
+  logic            [ChiReqOpcodeW-1:0] opcode;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [  ChiAddrW-1:0] addr;
+  logic            [     ChiAddrW-1:0] addr;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [   ChiSizeW-1:0] size;
-  logic [            1:0] line_flits;
-  logic                   atomic_store;
-  logic                   atomic_load;
-  logic                   atomic_swap;
-  logic                   atomic_compare;
-  logic                   atomic;
-  logic                   read;
-  logic                   read_sep;
-  logic                   write_ptl;
-  logic                   write_full;
-  logic                   write_zero;
-  logic                   combined;
-  logic                   combined_persist;
-  logic                   cmo;
-  logic                   cmo_persist;
-  logic                   silent;
-  logic                   supported;
-  logic                   size_ok;
-  logic [            4:0] align_mask;
-  cmg_amo_op_e            atomic_op;
-  cmg_chi_reason_e        reason;
+  logic            [     ChiSizeW-1:0] size;
+  logic            [              1:0] line_flits;
+  logic                                atomic_store;
+  logic                                atomic_load;
+  logic                                atomic_swap;
+  logic                                atomic_compare;
+  logic                                atomic;
+  logic                                read;
+  logic                                read_sep;
+  logic                                write_ptl;
+  logic                                write_full;
+  logic                                write_zero;
+  logic                                combined;
+  logic                                combined_persist;
+  logic                                cmo;
+  logic                                cmo_persist;
+  logic                                silent;
+  logic                                supported;
+  logic                                size_ok;
+  logic            [              4:0] align_mask;
+  cmg_amo_op_e                         atomic_op;
+  cmg_chi_reason_e                     reason;
 
   assign opcode = req_i.opcode;
   assign addr = req_i.addr;
@@ -142,7 +142,7 @@ module cmg_chi_port_decode
       entry_o.kind = ChiKindRead;
     end else if (write_ptl) begin
       entry_o.kind = ChiKindWrite;
-      entry_o.op = ChiOpStoreMasked;
+      entry_o.op   = ChiOpStoreMasked;
     end
     entry_o.execute = reason == ChiReasonNone && (atomic || read || write_ptl);
     entry_o.store = atomic_store;

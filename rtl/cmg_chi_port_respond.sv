@@ -4,34 +4,34 @@ module cmg_chi_port_respond
     parameter type rsp_flit_t = cmg_chi_rsp_flit_t,
     parameter type dat_flit_t = cmg_chi_dat_flit_t
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic           [           ChiNodeIdW-1:0]  node_id_i,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic           [       ChiNodeIdW-1:0] node_id_i,
     // tracker
-    input  logic                                        alloc_i,
+    input  logic                                   alloc_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cmg_chi_entry_t                              alloc_entry_i,
+    input  cmg_chi_entry_t                         alloc_entry_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic           [            ChiEntryW-1:0]  alloc_index_i,
-    input  cmg_chi_entry_t [    ChiTrackerEntries-1:0]  entries_i,
-    input  logic           [    ChiTrackerEntries-1:0]  early_owed_i,
-    input  logic                                        done_valid_i,
-    input  cmg_chi_done_t                               done_i,
-    output logic                                        early_sent_o,
-    output logic           [            ChiEntryW-1:0]  early_index_o,
-    output logic                                        rsp_release_o,
-    output logic           [            ChiEntryW-1:0]  rsp_release_index_o,
-    output logic                                        dat_release_o,
-    output logic           [            ChiEntryW-1:0]  dat_release_index_o,
-    output logic                                        error_o,
-    output logic                                        owed_o,
+    input  logic           [        ChiEntryW-1:0] alloc_index_i,
+    input  cmg_chi_entry_t [ChiTrackerEntries-1:0] entries_i,
+    input  logic           [ChiTrackerEntries-1:0] early_owed_i,
+    input  logic                                   done_valid_i,
+    input  cmg_chi_done_t                          done_i,
+    output logic                                   early_sent_o,
+    output logic           [        ChiEntryW-1:0] early_index_o,
+    output logic                                   rsp_release_o,
+    output logic           [        ChiEntryW-1:0] rsp_release_index_o,
+    output logic                                   dat_release_o,
+    output logic           [        ChiEntryW-1:0] dat_release_index_o,
+    output logic                                   error_o,
+    output logic                                   owed_o,
     // link
-    output logic                                        rsp_valid_o,
-    input  logic                                        rsp_ready_i,
-    output rsp_flit_t                                   rsp_o,
-    output logic                                        tx_dat_valid_o,
-    input  logic                                        tx_dat_ready_i,
-    output dat_flit_t                                   tx_dat_o
+    output logic                                   rsp_valid_o,
+    input  logic                                   rsp_ready_i,
+    output rsp_flit_t                              rsp_o,
+    output logic                                   tx_dat_valid_o,
+    input  logic                                   tx_dat_ready_i,
+    output dat_flit_t                              tx_dat_o
 );
 
   localparam int unsigned Entries = ChiTrackerEntries;
@@ -44,38 +44,38 @@ module cmg_chi_port_respond
     logic                   report;
   } late_t;
 
-  logic           early_valid;
-  index_t         early_head;
-  logic           early_pop;
-  logic           late_queued;
-  late_t          late_head;
-  logic           late_valid;
-  logic           late_pop;
-  logic           data_queued;
-  cmg_chi_done_t  data_head;
-  logic           data_valid;
-  logic           data_pop;
-  logic           late_push;
-  logic           data_push;
-  logic           pick_late;
-  logic           pick_late_q;
-  logic           presented_q;
-  logic           turn_late_q;
-  logic           rsp_taken;
-  logic           dat_taken;
-  logic     [2:0] late_sent_q;
-  logic     [2:0] late_left;
-  logic     [2:0] late_now;
-  logic           late_last;
-  logic           data_index_q;
-  logic           data_last;
+  logic                 early_valid;
+  index_t               early_head;
+  logic                 early_pop;
+  logic                 late_queued;
+  late_t                late_head;
+  logic                 late_valid;
+  logic                 late_pop;
+  logic                 data_queued;
+  cmg_chi_done_t        data_head;
+  logic                 data_valid;
+  logic                 data_pop;
+  logic                 late_push;
+  logic                 data_push;
+  logic                 pick_late;
+  logic                 pick_late_q;
+  logic                 presented_q;
+  logic                 turn_late_q;
+  logic                 rsp_taken;
+  logic                 dat_taken;
+  logic           [2:0] late_sent_q;
+  logic           [2:0] late_left;
+  logic           [2:0] late_now;
+  logic                 late_last;
+  logic                 data_index_q;
+  logic                 data_last;
   // entry views, each reading the fields of its own flit
   /* verilator lint_off UNUSEDSIGNAL */
-  cmg_chi_entry_t early_entry;
-  cmg_chi_entry_t late_entry;
-  cmg_chi_entry_t data_entry;
+  cmg_chi_entry_t       early_entry;
+  cmg_chi_entry_t       late_entry;
+  cmg_chi_entry_t       data_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [2:0] room;
+  logic           [2:0] room;
 
   // completions go to the data queue when the request returns data
   assign data_push = done_valid_i && entries_i[done_i.entry].data_out != '0;
@@ -130,12 +130,12 @@ module cmg_chi_port_respond
   );
 
   assign early_entry = entries_i[early_head];
-  assign late_entry = entries_i[late_head.entry];
-  assign data_entry = entries_i[data_head.entry];
+  assign late_entry  = entries_i[late_head.entry];
+  assign data_entry  = entries_i[data_head.entry];
 
   // a completion waits behind its own DBIDResp or ReadReceipt
-  assign late_valid = late_queued && !early_owed_i[late_head.entry];
-  assign data_valid = data_queued && !early_owed_i[data_head.entry];
+  assign late_valid  = late_queued && !early_owed_i[late_head.entry];
+  assign data_valid  = data_queued && !early_owed_i[data_head.entry];
 
   // TXRSP takes the two queues in turn, and keeps a presented flit until it is taken
   always_comb begin
@@ -184,12 +184,12 @@ module cmg_chi_port_respond
       if (late_now[ChiLatePersist]) begin
         rsp_o.opcode = RspPersist;
         rsp_o.tgt_id = late_entry.return_nid;
-        rsp_o.dbid = {4'b0, late_entry.pgroup_id};
+        rsp_o.dbid   = {4'b0, late_entry.pgroup_id};
       end else begin
         rsp_o.opcode = late_now[ChiLateComp] ? RspComp : RspCompCMO;
         rsp_o.tgt_id = late_entry.src_id;
         rsp_o.txn_id = late_entry.txn_id;
-        rsp_o.dbid = ChiTxnIdW'(late_head.entry);
+        rsp_o.dbid   = ChiTxnIdW'(late_head.entry);
       end
     end else begin
       rsp_o.qos = early_entry.qos;
@@ -200,7 +200,7 @@ module cmg_chi_port_respond
         rsp_o.opcode = RspReadReceipt;
       end else begin
         rsp_o.opcode = RspDBIDResp;
-        rsp_o.dbid = ChiTxnIdW'(early_head);
+        rsp_o.dbid   = ChiTxnIdW'(early_head);
         if (early_entry.direct) begin
           rsp_o.tgt_id = early_entry.return_nid;
           rsp_o.txn_id = early_entry.return_txn_id;
@@ -300,18 +300,24 @@ module cmg_chi_port_respond
   assert property (@(posedge clk_i) disable iff (!rst_ni) room == 3'b111)
   else $error("response queue full");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_i |-> !completing_q[done_i.entry])
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   done_valid_i |-> !completing_q[done_i.entry])
   else $error("second completion for entry %0d", done_i.entry);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
+                   rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(
+      rsp_o
+  ))
   else $error("TXRSP flit changed before the link took it");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   tx_dat_valid_o && !tx_dat_ready_i |=> tx_dat_valid_o && $stable(tx_dat_o))
+                   tx_dat_valid_o && !tx_dat_ready_i |=> tx_dat_valid_o && $stable(
+      tx_dat_o
+  ))
   else $error("TXDAT flit changed before the link took it");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) late_pop |-> !early_owed_i[late_head.entry])
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   late_pop |-> !early_owed_i[late_head.entry])
   else $error("completion of entry %0d sent before its DBIDResp or ReadReceipt", late_head.entry);
 `endif
 

@@ -10,8 +10,8 @@ module cmg_chi_port_top
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic                          chi_rst_ni,
-    input  logic         [ ChiNodeIdW-1:0] chi_node_id_i,
-    input  logic         [  ChiSliceW-1:0] slice_i,
+    input  logic         [ChiNodeIdW-1:0] chi_node_id_i,
+    input  logic         [ ChiSliceW-1:0] slice_i,
     // CHI pins
     input  logic                          chi_rxreq_flitpend_i,
     input  logic                          chi_rxreq_flitv_i,
@@ -159,12 +159,13 @@ module cmg_chi_port_top
 
   assign credited = {1'b0, u_link.pool_q} + (ChiEntryCountW + 1)'(u_link.u_rx_req.credit_q);
 
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni)
-                   credited <= {1'b0, u_port.free_count})
-  else $error("%0d REQ credits offered or out against %0d free entries", credited,
-              u_port.free_count);
+  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) credited <= {1'b0, u_port.free_count})
+  else
+    $error("%0d REQ credits offered or out against %0d free entries", credited, u_port.free_count);
 
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) $past(req_hold) |-> !chi_rxreq_lcrdv_o)
+  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) $past(
+      req_hold
+  ) |-> !chi_rxreq_lcrdv_o)
   else $error("REQ credit sent while the port holds credits");
 `endif
 

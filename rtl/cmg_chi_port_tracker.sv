@@ -6,44 +6,44 @@ module cmg_chi_port_tracker
     parameter type amo_in_t   = cmg_amo_in_t,
     parameter type ans_t      = cmg_chi_ans_t
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
     // port state
-    input  logic                                       kill_i,
-    input  logic                                       init_done_i,
-    input  logic           [       ChiGenerationW-1:0] generation_i,
+    input  logic                                   kill_i,
+    input  logic                                   init_done_i,
+    input  logic           [   ChiGenerationW-1:0] generation_i,
     // new requests
-    input  logic                                       alloc_i,
-    input  cmg_chi_entry_t                             alloc_entry_i,
-    output logic           [            ChiEntryW-1:0] alloc_index_o,
-    output logic                                       credit_o,
+    input  logic                                   alloc_i,
+    input  cmg_chi_entry_t                         alloc_entry_i,
+    output logic           [        ChiEntryW-1:0] alloc_index_o,
+    output logic                                   credit_o,
     // write data
-    input  logic                                       dat_valid_i,
+    input  logic                                   dat_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dat_flit_t                                  dat_i,
+    input  dat_flit_t                              dat_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // AMO unit
-    output logic                                       amo_valid_o,
-    input  logic                                       amo_ready_i,
-    output amo_in_t                                    amo_o,
-    input  logic                                       ans_valid_i,
-    input  ans_t                                       ans_i,
+    output logic                                   amo_valid_o,
+    input  logic                                   amo_ready_i,
+    output amo_in_t                                amo_o,
+    input  logic                                   ans_valid_i,
+    input  ans_t                                   ans_i,
     // completions to the response side
-    output logic                                       done_valid_o,
-    output cmg_chi_done_t                              done_o,
-    output logic                                       log_valid_o,
-    output cmg_chi_log_t                               log_o,
+    output logic                                   done_valid_o,
+    output cmg_chi_done_t                          done_o,
+    output logic                                   log_valid_o,
+    output cmg_chi_log_t                           log_o,
     // response side
-    input  logic                                       early_sent_i,
-    input  logic           [            ChiEntryW-1:0] early_index_i,
-    input  logic                                       rsp_release_i,
-    input  logic           [            ChiEntryW-1:0] rsp_release_index_i,
-    input  logic                                       dat_release_i,
-    input  logic           [            ChiEntryW-1:0] dat_release_index_i,
-    output cmg_chi_entry_t [    ChiTrackerEntries-1:0] entries_o,
-    output logic           [    ChiTrackerEntries-1:0] early_owed_o,
-    output logic                                       busy_o,
-    output logic           [ChiEntryCountW-1:0]        free_count_o
+    input  logic                                   early_sent_i,
+    input  logic           [        ChiEntryW-1:0] early_index_i,
+    input  logic                                   rsp_release_i,
+    input  logic           [        ChiEntryW-1:0] rsp_release_index_i,
+    input  logic                                   dat_release_i,
+    input  logic           [        ChiEntryW-1:0] dat_release_index_i,
+    output cmg_chi_entry_t [ChiTrackerEntries-1:0] entries_o,
+    output logic           [ChiTrackerEntries-1:0] early_owed_o,
+    output logic                                   busy_o,
+    output logic           [   ChiEntryCountW-1:0] free_count_o
 );
 
   localparam int unsigned Entries = ChiTrackerEntries;
@@ -136,11 +136,11 @@ module cmg_chi_port_tracker
   // next allocation, picked a cycle ahead among the offered free entries
   always_comb begin
     alloc_found = 1'b0;
-    alloc_next = '0;
+    alloc_next  = '0;
     for (int entry = Entries - 1; entry >= 0; entry--) begin
       if (!valid_d[entry] && offered_d[entry]) begin
         alloc_found = 1'b1;
-        alloc_next = index_t'(entry);
+        alloc_next  = index_t'(entry);
       end
     end
   end
@@ -316,10 +316,10 @@ module cmg_chi_port_tracker
     done_valid_o = 1'b1;
     done_o = '0;
     if (ans_take) begin
-      done_o.entry = ans_index;
+      done_o.entry  = ans_index;
       done_o.report = ans_i.uncorrectable;
       done_o.poison = ans_i.uncorrectable;
-      done_o.value = ans_i.uncorrectable ? '0 : ans_i.value;
+      done_o.value  = ans_i.uncorrectable ? '0 : ans_i.value;
       if (ans_i.uncorrectable) begin
         done_o.resp_err = entry_q[ans_index].kind == ChiKindRead ? RespErrData : RespErrNonData;
       end
@@ -355,7 +355,7 @@ module cmg_chi_port_tracker
   // entry state
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
-      valid_d[entry] = valid_q[entry];
+      valid_d[entry]   = valid_q[entry];
       offered_d[entry] = offered_q[entry];
       if (rsp_release_i && rsp_release_index_i == index_t'(entry) ||
           dat_release_i && dat_release_index_i == index_t'(entry) ||
@@ -384,7 +384,7 @@ module cmg_chi_port_tracker
       flits_seen_q <= '0;
       entry_q <= '0;
     end else begin
-      valid_q <= valid_d;
+      valid_q   <= valid_d;
       offered_q <= offered_d;
       if (kill_i) begin
         killed_q <= killed_q | valid_q;
@@ -426,7 +426,7 @@ module cmg_chi_port_tracker
   always_ff @(posedge clk_i) begin
     if (dat_take && !dat_cancel) begin
       slot_q[dat_index] <= dat_i.data[ChiSlotW*dat_entry.addr[4]+:ChiSlotW];
-      be_q[dat_index] <= dat_be;
+      be_q[dat_index]   <= dat_be;
     end else if (alloc_i) begin
       be_q[alloc_index_q] <= '0;
     end
@@ -445,7 +445,7 @@ module cmg_chi_port_tracker
 
   // assertions
 `ifndef SYNTHESIS
-  logic [7:0] arrival_q[Entries];
+  logic [7:0] arrival_q  [Entries];
   logic [7:0] arrivals_q;
   logic [7:0] issued_q;
 
@@ -474,22 +474,31 @@ module cmg_chi_port_tracker
                    alloc_i |-> !valid_q[alloc_index_q] && offered_q[alloc_index_q])
   else $error("request allocated to entry %0d, which is not free and offered", alloc_index_q);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ans_take |-> awaiting_q[ans_index] && valid_q[ans_index])
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ans_take |-> awaiting_q[ans_index] && valid_q[ans_index])
   else $error("answer taken for entry %0d, which waits for none", ans_index);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   dat_valid_i |-> valid_q[dat_index] && flits_seen_q[dat_index] != dat_entry.flits_due)
+                   dat_valid_i |-> valid_q[dat_index] &&
+                   flits_seen_q[dat_index] != dat_entry.flits_due)
   else $error("data flit for entry %0d, which expects none", dat_index);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> alloc_found || $past(alloc_found))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> alloc_found || $past(
+      alloc_found
+  ))
   else $error("request arrived with no offered free entry");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   amo_valid_q && !amo_taken && !kill_i |=> amo_valid_q && $stable(amo_q))
+                   amo_valid_q && !amo_taken && !kill_i |=> amo_valid_q && $stable(
+      amo_q
+  ))
   else $error("issue register changed before it was taken");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   $countones(offered_q & ~valid_q) <= $countones(~valid_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+      offered_q & ~valid_q
+  ) <= $countones(
+      ~valid_q
+  ))
   else $error("more entries offered than free");
 `endif
 

@@ -2,6 +2,7 @@ rtl/cmg_pkg.sv
 rtl/cmg_qlock_pkg.sv
 rtl/cmg_chi_pkg.sv
 rtl/cmg_sync.sv
+rtl/cmg_rst_sync.sv
 rtl/cmg_fifo.sv
 rtl/cmg_chi_link_rx.sv
 rtl/cmg_chi_link_tx.sv

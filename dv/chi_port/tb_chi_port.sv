@@ -61,6 +61,17 @@ module tb_chi_port;
   cmg_chi_pkg::cmg_chi_log_t log_record;
   logic chi_err;
 
+  // the subsystem reset reaches the slice through the top level's synchronizer
+  logic sys_rst_n;
+
+  cmg_rst_sync #(
+      .Stages(2)
+  ) u_rst_sync (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .rst_no(sys_rst_n)
+  );
+
   cmg_chi_partner u_partner (
       .clk_i(clk),
       .chi_rst_ni(chi_rst_n),
@@ -90,7 +101,7 @@ module tb_chi_port;
 
   cmg_chi_port_top u_dut (
       .clk_i                (clk),
-      .rst_ni               (rst_n),
+      .rst_ni               (sys_rst_n),
       .chi_rst_ni           (chi_rst_n),
       .chi_node_id_i        (11'h020),
       .slice_i              (Slice),
@@ -186,7 +197,7 @@ module tb_chi_port;
     bit reversed = request.endian && request.op inside {4'd2, 4'd6, 4'd7, 4'd8, 4'd9};
     bit wide = request.size64;
     if (reversed) begin
-      value = reverse_bytes(value, wide);
+      value   = reverse_bytes(value, wide);
       operand = reverse_bytes(operand, wide);
     end
     write = 1'b1;
@@ -220,8 +231,8 @@ module tb_chi_port;
 
   assign amo_ready = !stall && init_done;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
       answers.delete();
       words.delete();
       ans_valid <= 1'b0;
@@ -240,12 +251,12 @@ module tb_chi_port;
         logic [63:0] merged;
         bit write;
         cmg_chi_pkg::cmg_chi_ans_t answer;
-        word = int'(amo.sync_addr[13:3]);
+        word   = int'(amo.sync_addr[13:3]);
         stored = words.exists(word) ? words[word] : '0;
         amo_accepted++;
         if (amo.source !== 1'b1 || amo.mtype !== 5'd3 || amo.src !== '0)
-          fail($sformatf("AMO request header source %0d mtype %0d src %0d", amo.source, amo.mtype,
-                         amo.src));
+          fail($sformatf(
+               "AMO request header source %0d mtype %0d src %0d", amo.source, amo.mtype, amo.src));
         old = amo.size64 ? stored : {32'b0, stored[32*amo.sync_addr[2]+:32]};
         answer.tag = amo.tag;
         answer.uncorrectable = bad_words.exists(word);
@@ -259,7 +270,8 @@ module tb_chi_port;
           end else begin
             result = execute(amo, old, write);
             if (write && amo.size64) words[word] = result;
-            else if (write) words[word] = amo.sync_addr[2] ?
+            else if (write)
+              words[word] = amo.sync_addr[2] ?
                 {result[31:0], stored[31:0]} : {stored[63:32], result[31:0]};
           end
         end
@@ -339,7 +351,8 @@ module tb_chi_port;
     return txn_counter;
   endfunction
 
-  function automatic logic [ChiAddrW-1:0] address(int unsigned offset, logic [1:0] alias_bits = 2'd0);
+  function automatic logic [ChiAddrW-1:0] address(int unsigned offset,
+                                                  logic [1:0] alias_bits = 2'd0);
     return WindowBase | ChiAddrW'(offset) | (ChiAddrW'(alias_bits) << 17);
   endfunction
 
@@ -351,8 +364,9 @@ module tb_chi_port;
     int unsigned offset = int'(request.addr[13:0]);
     int unsigned base = offset & ~(bytes - 1);
     bit bad = bad_words.exists(offset >> 3);
-    bit poisoned = request.data_resp_err[0] != RespErrOk ||
-        request.cancel && is_atomic(request.opcode);
+    bit poisoned = request.data_resp_err[0] != RespErrOk || request.cancel && is_atomic(
+        request.opcode
+    );
     logic [63:0] expected = '0;
     logic [1:0] error = RespErrOk;
     bit value = 1'b0;
@@ -387,8 +401,7 @@ module tb_chi_port;
       end else if (!request.cancel) begin
         for (int unsigned lane = 0; lane < 8; lane++) begin
           int unsigned flit_lane = 8 * request.addr[4:3] + lane;
-          if (request.byte_enable[0][flit_lane] && lane >= offset % 8 &&
-              lane < (base % 8) + bytes)
+          if (request.byte_enable[0][flit_lane] && lane >= offset % 8 && lane < (base % 8) + bytes)
             memory[(offset&~7)+lane] = request.data[0][8*flit_lane+:8];
         end
       end
@@ -419,10 +432,10 @@ module tb_chi_port;
         value = request.opcode[6:3] != 4'b0101;
       end
     end
-    expected_value[ticket] = expected;
-    expected_error[ticket] = error;
+    expected_value[ticket]  = expected;
+    expected_error[ticket]  = error;
     expected_either[ticket] = either;
-    returns_value[ticket] = value;
+    returns_value[ticket]   = value;
   endfunction
 
   function automatic int unsigned submit(chi_request_t request, bit refused = 1'b0,
@@ -444,18 +457,39 @@ module tb_chi_port;
         fail($sformatf("%s ticket %0d not completed", opcode_name(record.request.opcode), ticket));
       end else if (expected_either[ticket]) begin
         if (error != RespErrOk && error != RespErrNonData)
-          fail($sformatf("%s ticket %0d RespErr %0d", opcode_name(record.request.opcode), ticket,
-                         error));
+          fail($sformatf(
+               "%s ticket %0d RespErr %0d", opcode_name(record.request.opcode), ticket, error));
       end else if (error != expected_error[ticket]) begin
-        fail($sformatf("%s at 0x%0h size %0d: RespErr %0d, expected %0d",
-                       opcode_name(record.request.opcode), record.request.addr,
-                       size_bytes(record.request.size), error, expected_error[ticket]));
-      end else if (returns_value[ticket] &&
-                   u_partner.returned_value(ticket) !== expected_value[ticket]) begin
-        fail($sformatf("%s at 0x%0h size %0d endian %0d returned 0x%0h, expected 0x%0h",
-                       opcode_name(record.request.opcode), record.request.addr,
-                       size_bytes(record.request.size), record.request.endian,
-                       u_partner.returned_value(ticket), expected_value[ticket]));
+        fail($sformatf(
+             "%s at 0x%0h size %0d: RespErr %0d, expected %0d",
+             opcode_name(
+                 record.request.opcode
+             ),
+             record.request.addr,
+             size_bytes(
+                 record.request.size
+             ),
+             error,
+             expected_error[ticket]
+             ));
+      end else if (returns_value[ticket] && u_partner.returned_value(
+              ticket
+          ) !== expected_value[ticket]) begin
+        fail($sformatf(
+             "%s at 0x%0h size %0d endian %0d returned 0x%0h, expected 0x%0h",
+             opcode_name(
+                 record.request.opcode
+             ),
+             record.request.addr,
+             size_bytes(
+                 record.request.size
+             ),
+             record.request.endian,
+             u_partner.returned_value(
+                 ticket
+             ),
+             expected_value[ticket]
+             ));
       end
     end
     tickets.delete();
@@ -492,13 +526,27 @@ module tb_chi_port;
           offset = (offset + 8) % 256;
           put(offset, 8, 1'b0, {$urandom, $urandom});
           words[offset/8] = get(offset, 8, 1'b0);
-          request = u_partner.atomic_request(ReqAtomicLoad | 7'(operation), new_txn_id(),
-                                             address(offset + (bytes == 4 ? 4 : 0), 2'd1),
-                                             sizes[index], 1'(endian), operand);
+          request = u_partner.atomic_request(
+              ReqAtomicLoad | 7'(operation),
+              new_txn_id(),
+              address(
+                  offset + (bytes == 4 ? 4 : 0), 2'd1
+              ),
+              sizes[index],
+              1'(endian),
+              operand
+          );
           void'(submit(request));
-          request = u_partner.atomic_request(ReqAtomicStore | 7'(operation), new_txn_id(),
-                                             address(offset, 2'd2), sizes[index], 1'(endian),
-                                             ~operand);
+          request = u_partner.atomic_request(
+              ReqAtomicStore | 7'(operation),
+              new_txn_id(),
+              address(
+                  offset, 2'd2
+              ),
+              sizes[index],
+              1'(endian),
+              ~operand
+          );
           void'(submit(request));
           request = u_partner.read_request(new_txn_id(), address(offset), Size8);
           void'(submit(request));
@@ -507,36 +555,71 @@ module tb_chi_port;
       check_all();
     end
     foreach (sizes[index]) begin
-      void'(submit(u_partner.atomic_request(ReqAtomicSwap, new_txn_id(), address(296),
-                                            sizes[index], 1'b0, 64'h1122_3344_5566_7788)));
+      void'(submit(
+          u_partner.atomic_request(
+              ReqAtomicSwap,
+              new_txn_id(),
+              address(
+                  296
+              ),
+              sizes[index],
+              1'b0,
+              64'h1122_3344_5566_7788)
+      ));
     end
     for (int size = 3; size <= 4; size++) begin
       logic [63:0] current = get(size == 3 ? 300 : 304, size == 3 ? 4 : 8, 1'b0);
-      void'(submit(u_partner.atomic_request(ReqAtomicCompare, new_txn_id(),
-                                            address(size == 3 ? 300 : 304), 3'(size), 1'b0,
-                                            current, 64'hfeed_beef_0bad_cafe)));
-      void'(submit(u_partner.atomic_request(ReqAtomicCompare, new_txn_id(),
-                                            address(size == 3 ? 300 : 304), 3'(size), 1'b1,
-                                            64'h5, 64'h6)));
+      void'(submit(
+          u_partner.atomic_request(
+              ReqAtomicCompare,
+              new_txn_id(),
+              address(
+                  size == 3 ? 300 : 304
+              ),
+              3'(size),
+              1'b0,
+              current,
+              64'hfeed_beef_0bad_cafe)
+      ));
+      void'(submit(
+          u_partner.atomic_request(
+              ReqAtomicCompare,
+              new_txn_id(),
+              address(
+                  size == 3 ? 300 : 304
+              ),
+              3'(size),
+              1'b1,
+              64'h5,
+              64'h6)
+      ));
     end
     for (int size = 0; size <= 3; size++) begin
       int unsigned bytes = size_bytes(3'(size));
-      void'(submit(u_partner.write_request(new_txn_id(), address(320 + 8 - bytes), 3'(size),
-                                           64'h0102_0304_0506_0708, 8'hff)));
-      void'(submit(u_partner.write_request(new_txn_id(), address(336 + 1), 3'(size),
-                                           64'hf1f2_f3f4_f5f6_f7f8, 8'b1010_0110)));
-      void'(submit(u_partner.read_request(new_txn_id(), address(320 + 8 - bytes), 3'(size),
-                                          2'(size % 2))));
+      void'(submit(
+          u_partner.write_request(
+              new_txn_id(), address(320 + 8 - bytes), 3'(size), 64'h0102_0304_0506_0708, 8'hff)
+      ));
+      void'(submit(
+          u_partner.write_request(
+              new_txn_id(), address(336 + 1), 3'(size), 64'hf1f2_f3f4_f5f6_f7f8, 8'b1010_0110)
+      ));
+      void'(submit(
+          u_partner.read_request(new_txn_id(), address(320 + 8 - bytes), 3'(size), 2'(size % 2))
+      ));
       void'(submit(u_partner.read_request(new_txn_id(), address(336 + bytes % 8), 3'(size))));
     end
     foreach (sizes[index]) begin
       void'(submit(u_partner.new_request(ReqCleanShared, new_txn_id(), address(0), Size64)));
       void'(submit(u_partner.new_request(ReqCleanInvalid, new_txn_id(), address(8), Size64)));
       void'(submit(u_partner.new_request(ReqMakeInvalid, new_txn_id(), address(16), Size64)));
-      void'(submit(u_partner.new_request(ReqCleanSharedPersist, new_txn_id(), address(24), Size64)));
+      void'(submit(
+          u_partner.new_request(ReqCleanSharedPersist, new_txn_id(), address(24), Size64)
+      ));
       void'(submit(u_partner.new_request(ReqCleanInvalidPoPA, new_txn_id(), address(32), Size64)));
-      void'(submit(u_partner.new_request(ReqCleanSharedPersistSep, new_txn_id(), address(40),
-                                         Size64)));
+      void'(submit(
+          u_partner.new_request(ReqCleanSharedPersistSep, new_txn_id(), address(40), Size64)
+      ));
       void'(submit(u_partner.new_request(ReqPrefetchTgt, new_txn_id(), address(48), Size64)));
       void'(submit(u_partner.new_request(ReqPcrdReturn, new_txn_id(), address(56), Size64)));
     end
@@ -548,19 +631,26 @@ module tb_chi_port;
     chi_request_t request;
     logic [1:0][ChiDataW-1:0] data = '{default: '1};
     logic [1:0][ChiBeW-1:0] enables = '{default: '1};
-    logic [6:0] refused_opcodes[] = '{ReqWriteNoSnpFull, ReqWriteNoSnpDef, ReqWriteNoSnpZero,
-                                      ReqWriteNoSnpFullCleanSh, ReqWriteNoSnpFullCleanInv,
-                                      ReqWriteNoSnpFullCleanShPerSep, ReqWriteNoSnpPtlCleanSh,
-                                      ReqWriteNoSnpPtlCleanInv, ReqWriteNoSnpPtlCleanShPerSep,
-                                      ReqWriteNoSnpPtlCleanInvPoPA,
-                                      ReqWriteNoSnpFullCleanInvPoPA};
+    logic [6:0] refused_opcodes[] = '{
+        ReqWriteNoSnpFull,
+        ReqWriteNoSnpDef,
+        ReqWriteNoSnpZero,
+        ReqWriteNoSnpFullCleanSh,
+        ReqWriteNoSnpFullCleanInv,
+        ReqWriteNoSnpFullCleanShPerSep,
+        ReqWriteNoSnpPtlCleanSh,
+        ReqWriteNoSnpPtlCleanInv,
+        ReqWriteNoSnpPtlCleanShPerSep,
+        ReqWriteNoSnpPtlCleanInvPoPA,
+        ReqWriteNoSnpFullCleanInvPoPA
+    };
     put(64, 8, 1'b0, 64'h0011_2233_4455_6677);
     words[8] = get(64, 8, 1'b0);
 
     // opcode
     foreach (refused_opcodes[index]) begin
-      request = u_partner.line_write_request(refused_opcodes[index], new_txn_id(), address(0),
-                                             data, enables);
+      request = u_partner.line_write_request(refused_opcodes[index], new_txn_id(), address(0), data,
+                                             enables);
       request.reverse = index % 2 == 0;
       void'(submit(request, 1'b1));
     end
@@ -572,12 +662,21 @@ module tb_chi_port;
     void'(submit(request, 1'b1));
 
     // size and alignment
-    void'(submit(u_partner.atomic_request(ReqAtomicLoad, new_txn_id(), address(64), Size2, 1'b0,
-                                          64'h1), 1'b1));
-    void'(submit(u_partner.atomic_request(ReqAtomicStore, new_txn_id(), address(68), Size8, 1'b0,
-                                          64'h1), 1'b1));
-    void'(submit(u_partner.atomic_request(ReqAtomicCompare, new_txn_id(), address(64), Size32,
-                                          1'b0, 64'h1), 1'b1));
+    void'(submit(
+        u_partner.atomic_request(ReqAtomicLoad, new_txn_id(), address(64), Size2, 1'b0, 64'h1), 1'b1
+    ));
+    void'(submit(
+        u_partner.atomic_request(
+            ReqAtomicStore, new_txn_id(), address(68), Size8, 1'b0, 64'h1
+        ),
+        1'b1
+    ));
+    void'(submit(
+        u_partner.atomic_request(
+            ReqAtomicCompare, new_txn_id(), address(64), Size32, 1'b0, 64'h1
+        ),
+        1'b1
+    ));
     void'(submit(u_partner.read_request(new_txn_id(), address(64), Size16), 1'b1));
     void'(submit(u_partner.read_request(new_txn_id(), address(64), Size64, 2'b10), 1'b1));
     request = u_partner.write_request(new_txn_id(), address(64), Size64, 64'h1, 8'hff);
@@ -585,23 +684,32 @@ module tb_chi_port;
     void'(submit(request, 1'b1));
 
     // alias and slice
-    void'(submit(u_partner.atomic_request(ReqAtomicLoad, new_txn_id(), address(64, 2'd3), Size8,
-                                          1'b0, 64'h1), 1'b1));
-    void'(submit(u_partner.write_request(new_txn_id(), address(64, 2'd3), Size8, 64'h1, 8'hff),
-                 1'b1));
+    void'(submit(
+        u_partner.atomic_request(
+            ReqAtomicLoad, new_txn_id(), address(64, 2'd3), Size8, 1'b0, 64'h1
+        ),
+        1'b1
+    ));
+    void'(submit(
+        u_partner.write_request(new_txn_id(), address(64, 2'd3), Size8, 64'h1, 8'hff), 1'b1
+    ));
     void'(submit(u_partner.read_request(new_txn_id(), address(64) ^ 48'h4000, Size8), 1'b1));
-    void'(submit(u_partner.new_request(ReqCleanShared, new_txn_id(), address(64, 2'd3), Size64),
-                 1'b1));
+    void'(submit(
+        u_partner.new_request(ReqCleanShared, new_txn_id(), address(64, 2'd3), Size64), 1'b1
+    ));
     check_all();
 
     // poisoned, cancelled and uncorrectable
-    request = u_partner.atomic_request(ReqAtomicLoad, new_txn_id(), address(64), Size8, 1'b0, 64'h1);
+    request =
+        u_partner.atomic_request(ReqAtomicLoad, new_txn_id(), address(64), Size8, 1'b0, 64'h1);
     request.poison[0][0] = 1'b1;
     void'(submit(request));
-    request = u_partner.atomic_request(ReqAtomicStore, new_txn_id(), address(64), Size8, 1'b0, 64'h1);
+    request =
+        u_partner.atomic_request(ReqAtomicStore, new_txn_id(), address(64), Size8, 1'b0, 64'h1);
     request.data_resp_err[0] = RespErrData;
     void'(submit(request));
-    request = u_partner.atomic_request(ReqAtomicSwap, new_txn_id(), address(64), Size8, 1'b0, 64'h1);
+    request =
+        u_partner.atomic_request(ReqAtomicSwap, new_txn_id(), address(64), Size8, 1'b0, 64'h1);
     request.cancel = 1'b1;
     void'(submit(request));
     request = u_partner.write_request(new_txn_id(), address(64), Size8, 64'h1, 8'hff);
@@ -616,10 +724,12 @@ module tb_chi_port;
     check_all();
     bad_words[9] = 1'b1;
     void'(submit(u_partner.read_request(new_txn_id(), address(72), Size4)));
-    void'(submit(u_partner.atomic_request(ReqAtomicLoad, new_txn_id(), address(72), Size8, 1'b0,
-                                          64'h1)));
-    void'(submit(u_partner.atomic_request(ReqAtomicStore, new_txn_id(), address(76), Size4, 1'b0,
-                                          64'h1)));
+    void'(submit(
+        u_partner.atomic_request(ReqAtomicLoad, new_txn_id(), address(72), Size8, 1'b0, 64'h1)
+    ));
+    void'(submit(
+        u_partner.atomic_request(ReqAtomicStore, new_txn_id(), address(76), Size4, 1'b0, 64'h1)
+    ));
     void'(submit(u_partner.write_request(new_txn_id(), address(72), Size8, 64'h1, 8'hff)));
     void'(submit(u_partner.read_request(new_txn_id(), address(64), Size8)));
     check_all();
@@ -638,9 +748,16 @@ module tb_chi_port;
     for (int round = 0; round < 4; round++) begin
       held.delete();
       for (int index = 0; index < 6; index++) begin
-        request = u_partner.atomic_request(index % 2 ? ReqAtomicLoad | AtomicAdd : ReqAtomicSwap,
-                                           new_txn_id(), address(8 * (round % 2)), Size8, 1'b0,
-                                           64'(index + 16 * round));
+        request = u_partner.atomic_request(
+            index % 2 ? ReqAtomicLoad | AtomicAdd : ReqAtomicSwap,
+            new_txn_id(),
+            address(
+                8 * (round % 2)
+            ),
+            Size8,
+            1'b0,
+            64'(index + 16 * round)
+        );
         request.hold_data = 1'b1;
         held.push_back(submit(request));
       end
@@ -662,8 +779,8 @@ module tb_chi_port;
     int unsigned last;
     chi_request_t request;
     for (int index = 0; index < 32; index++) begin
-      request = u_partner.write_request(new_txn_id(), address(8 * index), Size8, 64'(index + 1),
-                                        8'hff);
+      request =
+          u_partner.write_request(new_txn_id(), address(8 * index), Size8, 64'(index + 1), 8'hff);
       request.hold_data = 1'b1;
       held.push_back(submit(request));
     end
@@ -682,12 +799,13 @@ module tb_chi_port;
     bit early_credit = 1'b0;
     bit drained = 1'b0;
     for (int index = 0; index < 6; index++) begin
-      void'(u_partner.start(u_partner.atomic_request(ReqAtomicLoad | AtomicAdd, new_txn_id(),
-                                                     address(128 + 8 * index), Size8, 1'b0,
-                                                     64'h1)));
+      void'(u_partner.start(
+          u_partner.atomic_request(
+              ReqAtomicLoad | AtomicAdd, new_txn_id(), address(128 + 8 * index), Size8, 1'b0, 64'h1)
+      ));
     end
     `WAIT_FOR("operations in the AMO unit", 400, amo_accepted >= 3)
-    answers_hold = 1'b1;
+    answers_hold  = 1'b1;
     stall_percent = 100;
     @(negedge clk);
     chi_rst_n = 1'b0;
@@ -701,7 +819,7 @@ module tb_chi_port;
       if (req_credit && !drained) early_credit = 1'b1;
     end
     if (u_partner.records[ticket].done) fail("request served while the AMO unit drained");
-    answers_hold = 1'b0;
+    answers_hold  = 1'b0;
     stall_percent = 0;
     for (int cycle = 0; cycle < 300 && !u_partner.records[ticket].done; cycle++) begin
       @(posedge clk);
@@ -731,30 +849,76 @@ module tb_chi_port;
       chi_request_t request;
       case (kind)
         0, 1, 2:
-        request = u_partner.atomic_request(ReqAtomicLoad | 7'($urandom_range(7, 0)), new_txn_id(),
-                                           address(offset, 2'($urandom_range(2, 0))), size, endian,
-                                           operand);
+        request = u_partner.atomic_request(
+            ReqAtomicLoad | 7'($urandom_range(
+                7, 0
+            )),
+            new_txn_id(),
+            address(
+                offset, 2'($urandom_range(2, 0))
+            ),
+            size,
+            endian,
+            operand
+        );
         3:
-        request = u_partner.atomic_request(ReqAtomicStore | 7'($urandom_range(7, 0)), new_txn_id(),
-                                           address(offset), size, endian, operand);
-        4: request = u_partner.atomic_request(ReqAtomicSwap, new_txn_id(), address(offset), size,
-                                              endian, operand);
+        request = u_partner.atomic_request(
+            ReqAtomicStore | 7'($urandom_range(
+                7, 0
+            )),
+            new_txn_id(),
+            address(
+                offset
+            ),
+            size,
+            endian,
+            operand
+        );
+        4:
+        request = u_partner.atomic_request(ReqAtomicSwap, new_txn_id(), address(offset), size,
+                                           endian, operand);
         5: begin
           logic [63:0] current = get(8 * word + (offset % 8 & 4), 4, endian);
-          request = u_partner.atomic_request(ReqAtomicCompare, new_txn_id(),
-                                             address(8 * word + (offset % 8 & 4)), Size8, endian,
-                                             $urandom_range(1, 0) ? current : operand,
-                                             {$urandom, $urandom});
+          request = u_partner.atomic_request(
+              ReqAtomicCompare,
+              new_txn_id(),
+              address(
+                  8 * word + (offset % 8 & 4)
+              ),
+              Size8,
+              endian,
+              $urandom_range(
+                  1, 0
+              ) ? current : operand,
+              {
+                $urandom, $urandom
+              }
+          );
         end
         6: begin
           logic [2:0] write_size = 3'($urandom_range(3, 0));
-          request = u_partner.write_request(new_txn_id(),
-                                            address(8 * word + $urandom_range(7, 0)), write_size,
-                                            operand, 8'($urandom));
+          request = u_partner.write_request(
+              new_txn_id(),
+              address(
+                  8 * word + $urandom_range(7, 0)
+              ),
+              write_size,
+              operand,
+              8'($urandom)
+          );
         end
         7, 8:
-        request = u_partner.read_request(new_txn_id(), address(8 * word + $urandom_range(7, 0)),
-                                         3'($urandom_range(3, 0)), 2'($urandom_range(1, 0)));
+        request = u_partner.read_request(
+            new_txn_id(),
+            address(
+                8 * word + $urandom_range(7, 0)
+            ),
+            3'($urandom_range(
+                3, 0
+            )),
+            2'($urandom_range(
+                1, 0))
+        );
         default: begin
           request = u_partner.atomic_request(ReqAtomicLoad, new_txn_id(), address(offset, 2'd3),
                                              size, endian, operand);
@@ -775,34 +939,68 @@ module tb_chi_port;
   // rst_ni alone in mid-traffic, with a request in the first cycle after it
   task automatic test_rst();
     int unsigned first;
+    int unsigned held_credits = 0;
+    longint unsigned release_cycle;
     int unsigned before_reset;
     u_partner.turnaround_min = 1;
     u_partner.turnaround_max = 4;
-    traffic(40, 4, 1'b1);
-    `WAIT_FOR("traffic under way", 400, amo_accepted >= 10)
+
+    // the partner keeps idle REQ credits, which it spends across the reset
+    traffic(40, 4, 1'b0);
+    check_all();
+    cycles(20);
+    traffic(6, 4, 1'b1);
+    `WAIT_FOR("traffic under way", 400, amo_accepted >= 42)
     before_reset = u_partner.completed;
     @(negedge clk);
     rst_n = 1'b0;
-    traffic(6, 4, 1'b1);
+    fork
+      begin : credit_monitor
+        cycles(3);
+        while (!rst_n || !init_done) begin
+          @(posedge clk);
+          if (req_credit) held_credits++;
+        end
+      end
+    join_none
+    traffic(3, 4, 1'b1);
     cycles(5);
+
+    // started two cycles early, so that it is at the pins in the first cycle after the reset
+    @(negedge clk);
+    first = submit(u_partner.read_request(new_txn_id(), address(0), Size8), 1'b1);
+    @(negedge clk);
     @(negedge clk);
     rst_n = 1'b1;
-    first = submit(u_partner.read_request(new_txn_id(), address(0), Size8), 1'b0, 1'b1);
+    release_cycle = 0;
+    do begin
+      @(posedge clk);
+      release_cycle++;
+    end while (!req_valid && release_cycle < 20);
     check_all();
     if (u_partner.completed == before_reset) fail("nothing completed across the reset");
     bring_up();
+
     // a request that reached the port only after the reset executed, so the words are learned
     memory.delete();
     foreach (words[index]) put(8 * index, 8, 1'b0, words[index]);
     traffic(60, 4, 1'b0);
     check_all();
     check_memory();
-    $display("rst_ni: first request after it sent in cycle %0d", u_partner.records[first].request_cycle);
+    if (held_credits != 0)
+      fail($sformatf("%0d REQ credits from the fourth cycle of rst_ni to the zeroing", held_credits
+           ));
+    if (release_cycle != 1)
+      fail($sformatf("first REQ flit in cycle %0d after rst_ni", release_cycle));
+    $display("rst_ni: first REQ flit at the pins in cycle %0d after the reset", release_cycle);
   endtask
 
   // chi_rst_ni alone: the partner's transactions end, the AMO unit keeps its words
   task automatic test_chi_rst();
     int unsigned first;
+    longint unsigned release_cycle;
+    longint unsigned request_cycle = 0;
+    longint unsigned ack_cycle;
     traffic(40, 8, 1'b1);
     `WAIT_FOR("traffic under way", 400, amo_accepted >= 10)
     @(negedge clk);
@@ -812,6 +1010,14 @@ module tb_chi_port;
     chi_rst_n = 1'b1;
     tickets.delete();
     first = u_partner.start(u_partner.read_request(new_txn_id(), address(0), Size8));
+    release_cycle = now;
+    while (!port_rx_ack && now < release_cycle + 50) begin
+      @(posedge clk);
+      if (partner_tx_req && request_cycle == 0) request_cycle = now - release_cycle;
+    end
+    ack_cycle = now - release_cycle;
+    if (request_cycle <= 1 && ack_cycle > 5)
+      fail($sformatf("link acknowledged %0d cycles after chi_rst_ni", ack_cycle));
     `WAIT_FOR("first request after chi_rst_ni", 2000, u_partner.records[first].done)
     // the operations before the reset may or may not have executed, so the words are learned
     `WAIT_FOR("AMO unit drained", 200, amo_idle)
@@ -820,8 +1026,8 @@ module tb_chi_port;
     traffic(60, 8, 1'b0);
     check_all();
     check_memory();
-    $display("chi_rst_ni: first request after it sent in cycle %0d",
-             u_partner.records[first].request_cycle);
+    $display("chi_rst_ni: partner link request in cycle %0d, acknowledged in cycle %0d",
+             request_cycle, ack_cycle);
   endtask
 
   task automatic test_random();
@@ -873,7 +1079,7 @@ module tb_chi_port;
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     cycles(50);
-    $display("%0d requests checked, %0d completed, %0d aborted, %0d AMO operations, violations %0d, misuse %0d",
+    $display("%0d checked, %0d completed, %0d aborted, %0d executed, violations %0d, misuse %0d",
              checked, u_partner.completed, u_partner.aborted_count, amo_accepted,
              u_partner.violations, u_partner.usage_errors);
     if (u_partner.violations != 0) fail("partner reported violations");

@@ -514,9 +514,46 @@ module tb_chi_port;
 
   // tests
 
+  // zero-load latencies of one request at a time, against the bounds of 3 and 12 cycles
+  task automatic zero_load(chi_request_t request);
+    int unsigned ticket = submit(request);
+    chi_record_t record;
+    longint unsigned early;
+    longint unsigned late;
+    check_all();
+    record = u_partner.records[ticket];
+    late   = record.read_count != 0 ? record.read_cycle : record.comp_cycle;
+    late -= record.request.write_flits != 0 ? record.data_last_cycle : record.request_cycle;
+    early = record.dbid_count != 0 ? record.dbid_cycle : record.receipt_cycle;
+    early -= record.request_cycle;
+    $display("%s: %0d cycles to DBIDResp or ReadReceipt, %0d cycles to the completion",
+             opcode_name(request.opcode), early, late);
+    if (early > 3 || late > 12)
+      fail($sformatf("%s misses a latency bound", opcode_name(request.opcode)));
+  endtask
+
   task automatic test_opcodes();
     logic [2:0] sizes[2] = '{Size4, Size8};
     int unsigned offset = 0;
+    chi_request_t direct;
+
+    zero_load(u_partner.atomic_request(
+              ReqAtomicLoad | AtomicAdd, new_txn_id(), address(512), Size8, 1'b0, 64'h5));
+    zero_load(u_partner.write_request(new_txn_id(), address(520), Size8, 64'h7, 8'hff));
+    zero_load(u_partner.read_request(new_txn_id(), address(520), Size8, 2'b01));
+
+    // direct write and read transfers to a return node
+    direct =
+        u_partner.write_request(new_txn_id(), address(528), Size4, 64'h0000_0000_1234_5678, 8'h0f);
+    direct.do_dwt = 1'b1;
+    direct.return_nid = 11'h031;
+    direct.return_txn_id = 12'h7a5;
+    void'(submit(direct));
+    direct = u_partner.read_request(new_txn_id(), address(528), Size4);
+    direct.return_nid = 11'h032;
+    direct.return_txn_id = 12'h7a6;
+    void'(submit(direct));
+    check_all();
     for (int operation = 0; operation < 8; operation++) begin
       foreach (sizes[index]) begin
         for (int endian = 0; endian < 2; endian++) begin

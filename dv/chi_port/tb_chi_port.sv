@@ -364,7 +364,7 @@ module tb_chi_port;
     int unsigned offset = int'(request.addr[13:0]);
     int unsigned base = offset & ~(bytes - 1);
     bit bad = bad_words.exists(offset >> 3);
-    bit poisoned = request.data_resp_err[0] != RespErrOk || request.cancel && is_atomic(
+    bit poisoned = request.data_resp_err != RespErrOk || request.cancel && is_atomic(
         request.opcode
     );
     logic [63:0] expected = '0;
@@ -666,6 +666,10 @@ module tb_chi_port;
 
   task automatic test_refused();
     chi_request_t request;
+    int unsigned bad_read;
+    int unsigned bad_load;
+    int unsigned poisoned_reads[2];
+    int unsigned reasons[16] = '{default: 0};
     logic [1:0][ChiDataW-1:0] data = '{default: '1};
     logic [1:0][ChiBeW-1:0] enables = '{default: '1};
     logic [6:0] refused_opcodes[] = '{
@@ -743,7 +747,7 @@ module tb_chi_port;
     void'(submit(request));
     request =
         u_partner.atomic_request(ReqAtomicStore, new_txn_id(), address(64), Size8, 1'b0, 64'h1);
-    request.data_resp_err[0] = RespErrData;
+    request.data_resp_err = RespErrData;
     void'(submit(request));
     request =
         u_partner.atomic_request(ReqAtomicSwap, new_txn_id(), address(64), Size8, 1'b0, 64'h1);
@@ -760,10 +764,9 @@ module tb_chi_port;
     void'(submit(request));
     check_all();
     bad_words[9] = 1'b1;
-    void'(submit(u_partner.read_request(new_txn_id(), address(72), Size4)));
-    void'(submit(
-        u_partner.atomic_request(ReqAtomicLoad, new_txn_id(), address(72), Size8, 1'b0, 64'h1)
-    ));
+    bad_read = submit(u_partner.read_request(new_txn_id(), address(72), Size4));
+    bad_load = submit(
+        u_partner.atomic_request(ReqAtomicLoad, new_txn_id(), address(72), Size8, 1'b0, 64'h1));
     void'(submit(
         u_partner.atomic_request(ReqAtomicStore, new_txn_id(), address(76), Size4, 1'b0, 64'h1)
     ));
@@ -771,7 +774,31 @@ module tb_chi_port;
     void'(submit(u_partner.read_request(new_txn_id(), address(64), Size8)));
     check_all();
     check_memory();
+    poisoned_reads = '{bad_read, bad_load};
+    foreach (poisoned_reads[index]) begin
+      chi_record_t record = u_partner.records[poisoned_reads[index]];
+      if (record.read_poison[0] !== 4'b0010 || record.read_data[0] !== '0)
+        fail($sformatf(
+             "%s of an uncorrectable word: poison %b, data not zero",
+             opcode_name(
+                 record.request.opcode
+             ),
+             record.read_poison[0]
+             ));
+    end
     cycles(4);
+    foreach (logs[index]) reasons[logs[index].reason]++;
+    if (reasons[1] != 13 || reasons[2] != 6 || reasons[3] != 3 || reasons[4] != 1 ||
+        reasons[5] != 4) begin
+      fail($sformatf(
+           "refusal reasons 1 to 5 logged %0d %0d %0d %0d %0d, expected 13 6 3 1 4",
+           reasons[1],
+           reasons[2],
+           reasons[3],
+           reasons[4],
+           reasons[5]
+           ));
+    end
     if (log_count != expected_logs)
       fail($sformatf("%0d refusal records, expected %0d", log_count, expected_logs));
     if (err_count != expected_logs + 4)

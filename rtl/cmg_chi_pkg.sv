@@ -284,7 +284,7 @@ package cmg_chi_pkg;
 
   localparam int unsigned ChiLogW = $bits(cmg_chi_log_t);
 
-  // the response data type reads these
+  // Resp of CompData
   localparam logic [ChiRespW-1:0] RespUniqueClean = 3'b010;
   localparam logic [ChiRespW-1:0] RespInvalid = 3'b000;
 

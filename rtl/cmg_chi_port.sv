@@ -63,7 +63,7 @@ module cmg_chi_port
   logic                                   flits_owed;
   logic           [   ChiEntryCountW-1:0] free_count;
 
-  // subsystem reset and zeroing, seen through synchronizers of the port's own
+  // own synchronizers for the subsystem reset and the end of zeroing
   cmg_sync #(
       .Stages    (2),
       .ResetValue(1'b1)

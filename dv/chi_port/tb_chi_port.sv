@@ -1094,6 +1094,45 @@ module tb_chi_port;
              request_cycle, ack_cycle);
   endtask
 
+  // streams of operations on distinct words, measured from the first REQ flit to the last
+  // completion
+  task automatic stream(string name, bit write, int unsigned count, real bound);
+    longint unsigned first;
+    longint unsigned last = 0;
+    real rate;
+    int unsigned start = tickets.size();
+    for (int index = 0; index < count; index++) begin
+      if (write) begin
+        void'(submit(
+              u_partner.write_request(new_txn_id(), address(8 * index), Size8, 64'(index), 8'hff)));
+      end else begin
+        void'(submit(
+            u_partner.atomic_request(
+                ReqAtomicLoad | AtomicAdd, new_txn_id(), address(8 * index), Size8, 1'b0, 64'h1)
+        ));
+      end
+    end
+    `WAIT_FOR("stream done", 20000, !u_partner.work_pending())
+    first = u_partner.records[tickets[start]].request_cycle;
+    for (int index = start; index < tickets.size(); index++) begin
+      chi_record_t record = u_partner.records[tickets[index]];
+      if (record.read_cycle > last) last = record.read_cycle;
+      if (record.comp_cycle > last) last = record.comp_cycle;
+    end
+    rate = real'(count) / real'(last - first + 1);
+    $display("%s: %0d in %0d cycles, %0.2f per cycle", name, count, last - first + 1, rate);
+    if (rate < bound) fail($sformatf("%s below %0.2f per cycle", name, bound));
+    check_all();
+  endtask
+
+  task automatic test_throughput();
+    u_partner.turnaround_min = 4;
+    u_partner.turnaround_max = 4;
+    stream("AtomicLoad", 1'b0, 512, 0.9);
+    stream("WriteNoSnpPtl", 1'b1, 512, 0.45);
+    check_memory();
+  endtask
+
   task automatic test_random();
     u_partner.turnaround_min = $urandom_range(4, 1);
     u_partner.turnaround_max = u_partner.turnaround_min + $urandom_range(6, 0);
@@ -1140,6 +1179,7 @@ module tb_chi_port;
       "rst": test_rst();
       "chi_rst": test_chi_rst();
       "random": test_random();
+      "throughput": test_throughput();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     cycles(50);

@@ -1522,7 +1522,9 @@ so the planned csr row has no line and was not drawn.
 The CHI link layer is a new unit, so the draw with seed 301 took its
 candidate lines from every line of cmg_chi_link, cmg_chi_link_rx and
 cmg_chi_link_tx and added rows M40 to M42 (two control, one data), each run
-against chi_link_random. All three are killed.
+against chi_link_random. The draw with seed 302 took its lines from every
+line of the four CHI port modules and added rows M43 to M46 (two control,
+two data), each run against chi_port_random. All seven are killed.
 
 Status
 ======

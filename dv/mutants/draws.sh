@@ -27,3 +27,5 @@ $draw 203 qlock_home qlock_rw_random 2 2 rtl/cmg_qlock_home.sv rtl/cmg_qlock_dec
 # CHI link layer, a new unit: every line of its three files
 unset DRAW_SINCE
 $draw 301 chi_link chi_link_random 2 1 rtl/cmg_chi_link.sv rtl/cmg_chi_link_rx.sv rtl/cmg_chi_link_tx.sv
+# CHI port, a new unit: every line of its files
+$draw 302 chi_port chi_port_random 2 2 rtl/cmg_chi_port.sv rtl/cmg_chi_port_decode.sv rtl/cmg_chi_port_tracker.sv rtl/cmg_chi_port_respond.sv

@@ -180,7 +180,7 @@ limits are the interface specification's.
 | Murphi home pipeline model, both modes | no violation | 945,655 states, no violation, and each of 13 planted bypass and decision faults fails within 10 cycles | make model |
 | formal proofs | ordering, exclusive ownership, nothing lost or duplicated, a bounded proof with its depth | 15 runs pass, 8 proofs by k-induction (router credit loop, buffer order, arbiter, switch, barrier releases, AMO serial order, the waiter's answers and wake order with a 4-entry table), the queue-lock home in both modes bounded at 9 steps, the range home's three properties bounded at 16, 14 and 15 cycles, and 3 cover runs. They took 312 s of CPU in all in the CI run below, the longest 79 s | make formal |
 | RTL line and branch coverage | 90% and 90% | 99.2% of lines (3,198 of 3,223 line points) and 98.7% of branches (1,166 of 1,181) over the whole suite with no exclusion, and all 343 cover points hit | make coverage |
-| planted faults | 30 drawn across the units, then rows drawn from the lines each feature changed, survivors proved or at most two waived | 39 rows: 35 killed, 3 proved equivalent (M18 and M12 by eqy, M07 by a SymbiYosys miter from reset), 1 waived (M29). Rows M31 to M39 were drawn from the lines changed for shared and exclusive locks, and M40 to M42 from the CHI link layer, and all are killed. M14 to M16 left the table with their lines | make mutants, dv/csr/m18_eqy.sh, dv/formal/mutants/m07_equiv.sh, dv/formal/mutants/m12_eqy.sh |
+| planted faults | 30 drawn across the units, then rows drawn from the lines each feature changed, survivors proved or at most two waived | 43 rows: 39 killed, 3 proved equivalent (M18 and M12 by eqy, M07 by a SymbiYosys miter from reset), 1 waived (M29). Rows M31 to M39 were drawn from the lines changed for shared and exclusive locks, M40 to M42 from the CHI link layer and M43 to M46 from the CHI port, and all are killed. M14 to M16 left the table with their lines | make mutants, dv/csr/m18_eqy.sh, dv/formal/mutants/m07_equiv.sh, dv/formal/mutants/m12_eqy.sh |
 | CI run, `.ci/run` on a clean clone with an empty HOME | aim at half an hour, and at most 150 minutes of CPU so that a 2-core machine ends inside the 120-minute limit | 1,287 s (21 minutes) wall and 6,574 s (109 minutes) of CPU on 8 cores, every check passing (332 tests, 15 formal runs, coverage, 32 mutants killed and 3 proved, M29 waived). CPU by step: builds 3,511 s (top_large 1,569 s), tests 1,068 s, mutants 999 s, elab 423 s, formal 326 s, lint 244 s. A layout shared the machine throughout | .ci/run |
 
 Shared and exclusive queue locks changed cmg_qlock_home (a 96-bit way, so 12

@@ -11,8 +11,8 @@ wait-on-address and barriers. A core that blocks on an operation can have its
 clock stopped by the tile's clock controller, and the subsystem wakes it when
 the operation completes. Each home slice also gets an AMBA CHI completer
 port through which agents on the chip's coherent interconnect reach the
-slice's sync memory, specified below ahead of its RTL. An APB4 port holds the configuration, the error log and the
-counters. The internal structure is described in the Camiguin-SYNC
+slice's sync memory, specified below ahead of its integration. An APB4 port
+holds the configuration, the error log and the counters. The internal structure is described in the Camiguin-SYNC
 microarchitecture manual.
 
 Builds and placement
@@ -143,8 +143,8 @@ chi_*        i/o  per slice      CHI completer port of each slice
 ===========  ===  =============  ============================================
 
 The CHI signals are listed under the CHI far-atomic completer port. That
-port is specified ahead of its RTL, so neither the CHI signals nor the flit
-type parameters are on ``cmg_top`` yet.
+port is not yet part of either build, so neither the CHI signals nor the
+flit type parameters are on ``cmg_top`` yet.
 
 Every input is sampled at the rising edge of clk_i. Outputs change only after
 a rising edge, except that the AXI READY and VALID outputs of a tile also
@@ -969,8 +969,8 @@ the interconnect's reset, and not by rst_ni, because the partner's link state
 and credits survive a reset of the subsystem. A system whose interconnect
 runs on another clock adds its own CHI clock-domain bridge.
 
-This section specifies the port ahead of its RTL, and no test has yet run
-against it.
+The port's RTL exists as a unit of its own (``cmg_chi_port_top``) and has
+been tested only on its own bench. It is not yet part of either build.
 
 Port signals
 ------------

@@ -1403,8 +1403,9 @@ unit through a round-robin arbiter at the unit's input, next to the requests
 from the mesh, and the AMO unit returns the answers of CHI operations to the
 port on an output of their own. What the port does at its pins is defined in
 the Camiguin-SYNC interface specification, section CHI far-atomic completer
-port. The units below are not yet built, so no figure in this section has
-been measured.
+port. The two units are written and tested on benches of their own, but no
+build contains them yet, and nothing in this section has been measured at
+the top level or in layout.
 
 =================  ============================================================
 module             job

@@ -1519,12 +1519,62 @@ from the reset handling of the NEXT registers. The changed lines of cmg_csr
 are case items and strobe assignments that no operator of the list alters,
 so the planned csr row has no line and was not drawn.
 
-The CHI link layer is a new unit, so the draw with seed 301 took its
-candidate lines from every line of cmg_chi_link, cmg_chi_link_rx and
+CHI far-atomic completer port
+=============================
+
+The port's link layer and tracker are written and tested as units of their
+own. No build contains them yet, so nothing below runs at the top level, and
+the top-level tests of the port (every opcode, size, Endian and alias
+against the reference model, each reset alone, throughput, and the cases of
+review rows C1 to C6) are not written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - bench or run
+     - what it drives and checks
+   * - chi_link (6 tests)
+     - cmg_chi_link against a partner written from the link-layer chapters of
+       the AMBA CHI Architecture Specification, Issue F.b: activation, credit
+       limits, deactivation with credit return in both directions, chi_rst_ni
+       in mid-traffic with a flit and an activation request in the first cycle
+       after it, and random turnaround, withheld credits and reactivation on
+       two seeds. The link's concurrent assertions run in every test.
+   * - chi_bfm (9 tests)
+     - the testbench's CHI partner model (``dv/bfm/cmg_chi_partner.sv``)
+       against a small behavioural subordinate in the bench, with 18 faults
+       planted in that subordinate, each of which the partner must report.
+       The partner packs its flits from the specification's bit tables
+       itself and does not use the RTL's package.
+   * - chi_port (9 tests)
+     - cmg_chi_port_top (the port with its link) against the partner model
+       and a behavioural AMO unit written from the microarchitecture manual,
+       with expected values from a byte-level model of the CHI rules in
+       request order: every supported opcode and size in both endians with
+       direct transfers, every refusal, poison and uncorrectable words, data
+       in reverse order, a full tracker, the drain after chi_rst_ni, rst_ni
+       and chi_rst_ni alone with a flit in the first cycle after each, 2,000
+       random requests, and the rates at a turnaround of 4.
+   * - chi_link proof
+     - ``dv/formal/chi_link/chi_link.sby`` proves by k-induction (depth 6)
+       with a partner harness that credit counts stay within 0 to 15, that
+       no flit is taken or sent without a credit, that DEACTIVATE returns
+       every credit and STOP holds none, that no flit is lost, changed or
+       made up, and the output order of the link handshake.
+   * - Murphi model
+     - ``dv/murphi/chi_port.m`` (make model) checks the port and its partner
+       at message level with 2 or 3 requests, a tile operation, a
+       deactivation and both resets, and six planted faults that must fail.
+       Their traces are kept in ``dv/tests/cases/murphi/chi/`` until the
+       port's top-level replays exist.
+
+The CHI link layer and port are new units, so the draw with seed 301 took
+its candidate lines from every line of cmg_chi_link, cmg_chi_link_rx and
 cmg_chi_link_tx and added rows M40 to M42 (two control, one data), each run
-against chi_link_random. The draw with seed 302 took its lines from every
-line of the four CHI port modules and added rows M43 to M46 (two control,
-two data), each run against chi_port_random. All seven are killed.
+against chi_link_random, and the draw with seed 302 took them from every
+line of the four port modules and added rows M43 to M46 (two control, two
+data), each run against chi_port_random. All seven are killed.
 
 Status
 ======
@@ -1532,7 +1582,8 @@ Status
 Every release 1.0 area above has its bench, and the top-level bench runs
 every operation on both builds. The README gives the measured figures, the
 coverage of the whole suite, the mutant results, and the known issues with
-their reasons. The reader-writer model, tests, cover points, proof and
-planted faults run in make test, make formal and make mutants. The Murphi
-trace replays named above and the qlock_home cover run are not written or
-not run, and the qlock_home proof is bounded, as the subsections say.
+their reasons. The reader-writer model, tests, trace replays, cover points,
+proof and planted faults run in make test, make formal and make mutants. The
+qlock_home proof is bounded, and two of its cover points are reached only
+by a cover run outside make formal, as the subsections say. The CHI port is
+tested only as units, as its section says.

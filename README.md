@@ -109,11 +109,13 @@ again (see the layout table for which rows come from which release).
 
 The AMBA CHI far-atomic completer port, the next feature, is specified in
 the interface specification and the microarchitecture manual and checked
-by a Murphi model of the port and its partner. Of its RTL, only the link
-layer (`cmg_chi_link` with `cmg_chi_pkg`) exists. It is tested alone by its
-own bench, a k-induction proof and three planted faults, and the testbench
-has a CHI partner model (`dv/bfm/cmg_chi_partner.sv`) with a self-test. No
-build contains any of it yet (see the known issues).
+by a Murphi model of the port and its partner. Its link layer
+(`cmg_chi_link`) and port (`cmg_chi_port`, with the link in
+`cmg_chi_port_top`) are written and tested as units, on benches of their own
+with a CHI partner model (`dv/bfm/cmg_chi_partner.sv`), a k-induction proof
+of the link and seven planted faults. No build contains them yet, because
+the AMO unit, the slice and the top have not been changed for them (see the
+known issues).
 
 ## Running
 
@@ -378,7 +380,7 @@ failing CI.
 | interrupt status bit 1 | behaviour to note | the error bit is set in every cycle the error log is non-empty, so writing 1 clears it only once the log is empty |
 | v1.1 layouts and synthesis | not finished | `make pnr PNR_UNIT=cmg_qlock_home` on this RTL maps the home to 15,901 cells and 12 macros and meets setup after global route with +78.8 ps, on the path from the bypass select of the decide stage into the response queue (release 1.0: 7,888 cells, +532.8 ps after routing). Its detailed route was ended twice by the out-of-memory killer while test builds shared the machine, and a third run from the global-route result had not finished at landing. The tile agent was not laid out on this RTL, and `make synth` of both builds was not rerun |
 | qlock_home proof | bounded | the proof of both modes does not close by k-induction, so make formal checks it to 11 steps from reset (bitwuzla). The counterexamples to induction that remain are about queue order, a writer placed against closures whose ACTIVE(k, W) the home has not yet taken, and closing them needs ranks for groups and closing writers in the harness. Two of the eight cover points (an ACTIVE(open) with group size 0, and two closures pending at once) are first reached at steps 13 and 15, beyond the proof's depth, and their cover run (`dv/formal/qlock/qlock_cover_deep.sby`, 652 s) is not in make formal. The other six are in make formal as qlock_home_cover |
-| CHI completer port | not built | cmg_chi_port, the AMO unit's masked store and Endian, the slice's arbiter, the top-level ports, the CSR counters and the register header are not written, so no build has a CHI port and the figures of its bounds table are not measured. The Murphi model's fault traces in `dv/tests/cases/murphi/chi/` have no top-level replay yet, and cmg_chi_link has not been laid out |
+| CHI completer port | not in the builds | the AMO unit's masked store, Endian reversal and CHI answer output, the slice's arbiter and drain count, the top-level ports, the CSR counters and the register header are not written, so neither build has a CHI port, no top-level CHI test exists and the bounds of the port are measured only on its unit bench (chi_port_opcodes, chi_port_throughput). The Murphi model's fault traces in `dv/tests/cases/murphi/chi/` have no top-level replay yet. The port was not laid out, and `syn/run_synth.sh` maps cmg_chi_port_top to about 79,000 cells before floorplan, past the 40,000 that a layout takes whole |
 | csr mutant row | not drawn | the lines of cmg_csr changed for the two counters are case items and strobe assignments that no operator of the draw list alters, so the planned csr row has no line |
 
 Weaknesses found by reading or by the benches, not yet covered:

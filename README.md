@@ -380,7 +380,7 @@ failing CI.
 | interrupt status bit 1 | behaviour to note | the error bit is set in every cycle the error log is non-empty, so writing 1 clears it only once the log is empty |
 | v1.1 layouts and synthesis | not finished | `make pnr PNR_UNIT=cmg_qlock_home` on this RTL maps the home to 15,901 cells and 12 macros and meets setup after global route with +78.8 ps, on the path from the bypass select of the decide stage into the response queue (release 1.0: 7,888 cells, +532.8 ps after routing). Its detailed route was ended twice by the out-of-memory killer while test builds shared the machine, and a third run from the global-route result had not finished at landing. The tile agent was not laid out on this RTL, and `make synth` of both builds was not rerun |
 | qlock_home proof | bounded | the proof of both modes does not close by k-induction, so make formal checks it to 11 steps from reset (bitwuzla). The counterexamples to induction that remain are about queue order, a writer placed against closures whose ACTIVE(k, W) the home has not yet taken, and closing them needs ranks for groups and closing writers in the harness. Two of the eight cover points (an ACTIVE(open) with group size 0, and two closures pending at once) are first reached at steps 13 and 15, beyond the proof's depth, and their cover run (`dv/formal/qlock/qlock_cover_deep.sby`, 652 s) is not in make formal. The other six are in make formal as qlock_home_cover |
-| CHI completer port | not in the builds | the AMO unit's masked store, Endian reversal and CHI answer output, the slice's arbiter and drain count, the top-level ports, the CSR counters and the register header are not written, so neither build has a CHI port, no top-level CHI test exists and the bounds of the port are measured only on its unit bench (chi_port_opcodes, chi_port_throughput). The Murphi model's fault traces in `dv/tests/cases/murphi/chi/` have no top-level replay yet. The port was not laid out, and `syn/run_synth.sh` maps cmg_chi_port_top to about 79,000 cells before floorplan, past the 40,000 that a layout takes whole |
+| CHI completer port | not in the builds | the AMO unit's masked store, Endian reversal and CHI answer output, the slice's arbiter and drain count, the top-level ports, the CSR counters and the register header are not written, so neither build has a CHI port, no top-level CHI test exists and the bounds of the port are measured only on its unit bench (chi_port_opcodes, chi_port_throughput). The Murphi model's fault traces in `dv/tests/cases/murphi/chi/` have no top-level replay yet. The port was not laid out. `syn/run_synth.sh cmg_chi_port_top` (run with the CHI files added to a copy's file list) gives 82,330 cells after floorplan, past the 40,000 that a layout takes whole, and +4.8 ps setup at the slow corner on a path straight from the AMO answer input to the error-log valid output, which the integration must register |
 | csr mutant row | not drawn | the lines of cmg_csr changed for the two counters are case items and strobe assignments that no operator of the draw list alters, so the planned csr row has no line |
 
 Weaknesses found by reading or by the benches, not yet covered:

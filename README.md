@@ -257,13 +257,13 @@ no logic cell in its 2 um halo.
 
 | unit | how | cells | area (um2) | setup WC | hold WC | setup BC | hold BC | DRC | unrouted | result |
 |---|---|---|---|---|---|---|---|---|---|---|
-| cmg_noc_ni | whole | 1,418 | 115.4 | +67.6 | +25.0 | +275.0 | +5.5 | 0 | 0 | met |
-| cmg_noc_ni with a slice | whole, HasSlice=1 | 5,482 | 689.8 | +45.9 | +11.0 | +267.7 | +11.8 | 0 | 0 | met |
-| cmg_csr | whole | 10,414 | 1,377.9 | +87.8 | +9.0 | +296.1 | +10.9 | 0 | 0 | met |
+| cmg_noc_ni | whole | 1,418 | 115.6 | +75.7 | +24.5 | +271.2 | +5.7 | 0 | 0 | met |
+| cmg_noc_ni with a slice | whole, HasSlice=1 | 5,510 | 695.6 | +16.9 | +6.8 | +245.2 | +11.4 | 0 | 0 | met |
+| cmg_csr | whole | 11,242 | 1,498.6 | +123.1 | +4.0 | +294.2 | +7.7 | 0 | 0 | met |
 | cmg_recovery_log | whole | 10,920 | 1,591.8 | +638.5 | +22.1 | +1,007.2 | +10.6 | 0 | 0 | met |
 | cmg_qlock_home | whole, 12 macros | 16,545 | 5,636.6 | +89.7 | +5.7 | +310.6 | +6.0 | 0 | 0 | met |
-| cmg_slice_dispatch | whole | 10,771 | 1,596.3 | +128.6 | +36.1 | +315.2 | +19.5 | 0 | 0 | met |
-| cmg_slice_events | whole, 30% utilization | 1,068 | 108.9 | +1,223.3 | +24.1 | +1,318.2 | +20.4 | 0 | 0 | met |
+| cmg_slice_dispatch | whole | 10,775 | 1,605.1 | +126.7 | +26.1 | +314.5 | +16.8 | 0 | 0 | met |
+| cmg_slice_events | whole, 30% utilization | 1,087 | 111.0 | +1,212.9 | +27.8 | +1,316.4 | +19.5 | 0 | 0 | met |
 | cmg_slice_errors | whole | 1,805 | 257.1 | +254.8 | +20.0 | +370.1 | +17.2 | 0 | 0 | met |
 | cmg_slice_local | whole | 357 | 41.4 | +313.5 | +16.4 | +399.8 | +18.9 | 0 | 0 | met |
 | cmg_slice_merge | whole | 35 | 3.7 | +275.5 | +6.8 | +379.9 | +11.2 | 0 | 0 | met |
@@ -284,8 +284,7 @@ gives only 20% of the period. The
 waiter (122,402 cells at the small preset) and the range home (37,840 cells
 with the reduced preset's 2 domain banks) go at `CmgCfgReduced`. The slice's
 dispatch queues and event register are modules of their own, so cmg_slice
-holds only instances. The rows of cmg_noc_ni come from runs before the report
-checked macros.
+holds only instances.
 
 The rows of cmg_qlock_home and cmg_tile_agent come from runs on release
 1.1's RTL, one after the other on an otherwise lightly loaded machine with 8

@@ -286,9 +286,10 @@ with the reduced preset's 2 domain banks) go at `CmgCfgReduced`. The slice's
 dispatch queues and event register are modules of their own, so cmg_slice
 holds only instances.
 
-The rows of cmg_qlock_home and cmg_tile_agent come from runs on release
-1.1's RTL, one after the other on an otherwise lightly loaded machine with 8
-threads (`NUM_CORES=8`). The home took 18 minutes (its detailed route 11
+The rows of cmg_qlock_home, cmg_tile_agent, both cmg_noc_ni rows, cmg_csr
+and the five slice modules come from runs on release 1.1's RTL, one after
+the other with 8 threads (`NUM_CORES=8`). cmg_slice_local, cmg_slice_merge
+and cmg_slice_errors gave the same figures as in release 1.0. The home took 18 minutes (its detailed route 11
 minutes at 9.5 GB), and the tile agent 72 minutes (its detailed route 40
 minutes at 18.3 GB). The worst setup path of the home runs from the decide
 stage's bypass select into the response queue, and that of the tile agent

@@ -183,7 +183,7 @@ limits are the interface specification's.
 | formal proofs | ordering, exclusive ownership, nothing lost or duplicated, a bounded proof with its depth | 17 runs pass, 9 proofs by k-induction (router credit loop, buffer order, arbiter, switch, barrier releases, AMO serial order, the waiter's answers and wake order with a 4-entry table, and the CHI link layer's credits and flits), the queue-lock home in both modes bounded at 11 steps, the range home's three properties bounded at 16, 14 and 15 cycles, and 4 cover runs. They took 435 s of CPU in all in the CI run below, the longest 133 s | make formal |
 | RTL line and branch coverage | 90% and 90% | 99.3% of lines (3,692 of 3,717 line points) and 98.9% of branches (1,383 of 1,398) over the whole suite with no exclusion, and all 347 cover points hit | make coverage |
 | planted faults | 30 drawn across the units, then rows drawn from the lines each feature changed, survivors proved or at most two waived | 43 rows: 39 killed, 3 proved equivalent (M18 and M12 by eqy, M07 by a SymbiYosys miter from reset), 1 waived (M29). Rows M31 to M39 were drawn from the lines changed for shared and exclusive locks, M40 to M42 from the CHI link layer and M43 to M46 from the CHI port, and all are killed. M14 to M16 left the table with their lines | make mutants, dv/csr/m18_eqy.sh, dv/formal/mutants/m07_equiv.sh, dv/formal/mutants/m12_eqy.sh |
-| CI run, `.ci/run` on a clean clone with an empty HOME | aim at half an hour, and at most 150 minutes of CPU so that a 2-core machine ends inside the 120-minute limit | 1,537 s (26 minutes) wall and 6,608 s (110 minutes) of CPU on 8 cores, every check passing (361 tests, 17 formal runs, coverage, 39 mutants killed and 3 proved, M29 waived). CPU by step: builds 3,522 s (top_large 1,511 s), tests 957 s, mutants 1,022 s, elab 413 s, formal 448 s, lint 244 s. A layout shared the machine throughout | .ci/run |
+| CI run, `.ci/run` on a clean clone with an empty HOME | aim at half an hour, and at most 150 minutes of CPU so that a 2-core machine ends inside the 120-minute limit | 1,537 s (25 minutes) wall and 6,608 s (110 minutes) of CPU on 8 cores, every check passing (361 tests, 17 formal runs, coverage, 39 mutants killed and 3 proved, M29 waived). CPU by step: builds 3,522 s (top_large 1,511 s), tests 957 s, mutants 1,022 s, elab 413 s, formal 448 s, lint 244 s. A layout shared the machine throughout | .ci/run |
 
 Shared and exclusive queue locks changed cmg_qlock_home (a 96-bit way, so 12
 macros instead of 8, and a decide stage of its own), the tile agent's NEXT

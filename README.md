@@ -105,10 +105,8 @@ of the 16 units of `make pnr` meets every check in layout on its RTL.
 Release 1.1 adds shared and exclusive queue locks on both builds. Its
 simulation, proof and mutant results are below, both builds were
 synthesized on its RTL, and every unit whose RTL it changed was laid out
-again and meets every check, except cmg_noc_router, whose layout on this
-RTL had not finished at this commit. Release 1.1 is therefore not tagged
-yet (see the known issues and the layout table, which says which rows come
-from which release).
+again and meets every check (the layout table says which rows come from
+which release), so all 16 units of `make pnr` meet on their RTL.
 
 The AMBA CHI far-atomic completer port, the next feature, is specified in
 the interface specification and the microarchitecture manual and checked
@@ -270,7 +268,7 @@ no logic cell in its 2 um halo.
 | cmg_slice_errors | whole | 1,805 | 257.1 | +254.8 | +20.0 | +370.1 | +17.2 | 0 | 0 | met |
 | cmg_slice_local | whole | 357 | 41.4 | +313.5 | +16.4 | +399.8 | +18.9 | 0 | 0 | met |
 | cmg_slice_merge | whole | 35 | 3.7 | +275.5 | +6.8 | +379.9 | +11.2 | 0 | 0 | met |
-| cmg_noc_router | whole | 41,062 | 6,069.7 | +572.0 | +31.5 | +1,030.8 | +19.6 | 0 | 0 | met |
+| cmg_noc_router | whole | 41,711 | 6,173.9 | +504.8 | +25.4 | +1,027.4 | +17.0 | 0 | 0 | met |
 | cmg_barrier | whole, 2 macros | 19,584 | 2,997.2 | +170.8 | +10.5 | +827.6 | +6.9 | 0 | 0 | met |
 | cmg_tile_agent | whole | 52,927 | 6,785.4 | +10.9 | +13.4 | +302.8 | +16.3 | 0 | 0 | met |
 | cmg_amo_unit | whole, 18 macros | 15,252 | 6,953.8 | +354.6 | +8.0 | +412.9 | +7.3 | 0 | 0 | met |
@@ -289,12 +287,12 @@ with the reduced preset's 2 domain banks) go at `CmgCfgReduced`. The slice's
 dispatch queues and event register are modules of their own, so cmg_slice
 holds only instances.
 
-The rows of cmg_qlock_home, cmg_tile_agent, both cmg_noc_ni rows, cmg_csr
-and the five slice modules come from runs on release 1.1's RTL, one after
+The rows of cmg_qlock_home, cmg_tile_agent, cmg_noc_router, both cmg_noc_ni
+rows, cmg_csr and the five slice modules come from runs on release 1.1's RTL, one after
 the other with 8 threads (`NUM_CORES=8`). cmg_slice_local, cmg_slice_merge
-and cmg_slice_errors gave the same figures as in release 1.0. The router's
-row is release 1.0's, from before its forward buffers grew to the 24-bit
-payload. The home took 18 minutes (its detailed route 11 minutes at 9.5 GB), and the tile agent 72 minutes (its detailed route 40
+and cmg_slice_errors gave the same figures as in release 1.0. The router, whose
+forward buffers grew with the 24-bit payload, took 37 minutes (its detailed
+route 19 minutes at 15.8 GB). The home took 18 minutes (its detailed route 11 minutes at 9.5 GB), and the tile agent 72 minutes (its detailed route 40
 minutes at 18.3 GB). The worst setup path of the home runs from the decide
 stage's bypass select into the response queue, and that of the tile agent
 from tile_clear_i through the launch into the NEXT registers, as in
@@ -385,7 +383,6 @@ failing CI.
 | v1.1 layouts and synthesis | not finished | `make pnr PNR_UNIT=cmg_qlock_home` on this RTL maps the home to 15,901 cells and 12 macros and meets setup after global route with +78.8 ps, on the path from the bypass select of the decide stage into the response queue (release 1.0: 7,888 cells, +532.8 ps after routing). Its detailed route was ended twice by the out-of-memory killer while test builds shared the machine, and a third run from the global-route result had not finished at landing. The tile agent was not laid out on this RTL, and `make synth` of both builds was not rerun |
 | qlock_home proof | bounded | the proof of both modes does not close by k-induction, so make formal checks it to 11 steps from reset (bitwuzla). The counterexamples to induction that remain are about queue order, a writer placed against closures whose ACTIVE(k, W) the home has not yet taken, and closing them needs ranks for groups and closing writers in the harness. Two of the eight cover points (an ACTIVE(open) with group size 0, and two closures pending at once) are first reached at steps 13 and 15, beyond the proof's depth, and their cover run (`dv/formal/qlock/qlock_cover_deep.sby`, 652 s) is not in make formal. The other six are in make formal as qlock_home_cover |
 | CHI completer port | not in the builds | the AMO unit's masked store, Endian reversal and CHI answer output, the slice's arbiter and drain count, the top-level ports, the CSR counters and the register header are not written, so neither build has a CHI port, no top-level CHI test exists and the bounds of the port are measured only on its unit bench (chi_port_opcodes, chi_port_throughput). The Murphi model's fault traces in `dv/tests/cases/murphi/chi/` have no top-level replay yet. The port was not laid out. `syn/run_synth.sh cmg_chi_port_top` (run with the CHI files added to a copy's file list) gives 82,330 cells after floorplan, past the 40,000 that a layout takes whole, and +4.8 ps setup at the slow corner on a path straight from the AMO answer input to the error-log valid output, which the integration must register |
-| router layout on release 1.1 | not finished | the forward payload grew from 16 to 24 bits, which widens every forward buffer of cmg_noc_router (42,480 cells in `make synth`, +962.5 ps). Its `make pnr PNR_UNIT=cmg_noc_router` run on this RTL had reached detailed routing, with +446.1 ps setup after global route, but not finished at this commit |
 | csr mutant row | not drawn | the lines of cmg_csr changed for the two counters are case items and strobe assignments that no operator of the draw list alters, so the planned csr row has no line |
 
 Weaknesses found by reading or by the benches, not yet covered:

@@ -288,15 +288,16 @@ dispatch queues and event register are modules of their own, so cmg_slice
 holds only instances.
 
 The rows of cmg_qlock_home, cmg_tile_agent, cmg_noc_router, both cmg_noc_ni
-rows, cmg_csr and the five slice modules come from runs on release 1.1's RTL, one after
-the other with 8 threads (`NUM_CORES=8`). cmg_slice_local, cmg_slice_merge
-and cmg_slice_errors gave the same figures as in release 1.0. The router, whose
-forward buffers grew with the 24-bit payload, took 37 minutes (its detailed
-route 19 minutes at 15.8 GB). The home took 18 minutes (its detailed route 11 minutes at 9.5 GB), and the tile agent 72 minutes (its detailed route 40
-minutes at 18.3 GB). The worst setup path of the home runs from the decide
-stage's bypass select into the response queue, and that of the tile agent
-from tile_clear_i through the launch into the NEXT registers, as in
-synthesis.
+rows, cmg_csr and the five slice modules come from runs on release 1.1's
+RTL, one after the other with 8 threads (`NUM_CORES=8`). cmg_slice_local,
+cmg_slice_merge and cmg_slice_errors gave the same figures as in release
+1.0. The router, whose forward buffers grew with the 24-bit payload, took 37
+minutes (its detailed route 19 minutes at 15.8 GB). The home took 18 minutes
+(its detailed route 11 minutes at 9.5 GB), and the tile agent 72 minutes
+(its detailed route 40 minutes at 18.3 GB). The worst setup path of the home
+runs from the decide stage's bypass select into the response queue, and that
+of the tile agent from tile_clear_i through the launch into the NEXT
+registers, as in synthesis.
 
 The rows of cmg_range_home, cmg_amo_unit, cmg_waiter, cmg_barrier and
 cmg_recovery_log come from release 1.0's runs. Their source files did not

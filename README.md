@@ -106,7 +106,8 @@ Release 1.1 adds shared and exclusive queue locks on both builds. Its
 simulation, proof and mutant results are below, both builds were
 synthesized on its RTL, and every unit whose RTL it changed was laid out
 again and meets every check (the layout table says which rows come from
-which release), so all 16 units of `make pnr` meet on their RTL.
+which release), so all 16 units of `make pnr` meet on their RTL. Release
+1.1 is tagged `v1.1` at commit 3fd272a.
 
 The AMBA CHI far-atomic completer port, the next feature, is specified in
 the interface specification and the microarchitecture manual and checked

@@ -1,17 +1,20 @@
 module cmg_amo_alu (
-    input  cmg_pkg::cmg_amo_op_e                      op_i,
-    input  logic                                      size64_i,
-    input  logic                                      half_i,
-    input  logic                 [cmg_pkg::DataW-1:0] word_i,
-    input  logic                 [cmg_pkg::DataW-1:0] operand_i,
-    input  logic                 [cmg_pkg::DataW-1:0] compare_i,
-    output logic                 [cmg_pkg::DataW-1:0] word_o,
-    output logic                 [cmg_pkg::DataW-1:0] old_o,
-    output logic                                      changed_o,
-    output logic                                      equal_o
+    input  cmg_pkg::cmg_amo_op_e                              op_i,
+    input  logic                                              size64_i,
+    input  logic                                              half_i,
+    input  logic                                              endian_i,
+    input  logic                 [cmg_amo_pkg::ByteMaskW-1:0] byte_mask_i,
+    input  logic                 [        cmg_pkg::DataW-1:0] word_i,
+    input  logic                 [        cmg_pkg::DataW-1:0] operand_i,
+    input  logic                 [        cmg_pkg::DataW-1:0] compare_i,
+    output logic                 [        cmg_pkg::DataW-1:0] word_o,
+    output logic                 [        cmg_pkg::DataW-1:0] old_o,
+    output logic                                              changed_o,
+    output logic                                              equal_o
 );
 
   import cmg_pkg::*;
+  import cmg_amo_pkg::*;
 
   localparam int unsigned HalfW = DataW / 2;
 
@@ -30,18 +33,37 @@ module cmg_amo_alu (
   assign signed_op = op_i == AmoSmin || op_i == AmoSmax;
   assign old_o = size64_i ? word_i : DataW'(old_half);
 
+  // A masked store acts on the whole word in its lanes, whatever its size.
+  // The operand of a reversed operation comes already reversed from s1.
+  logic             whole;
+  logic             reverse;
+  logic [HalfW-1:0] view_half;
+  logic [DataW-1:0] view_word;
+  logic [DataW-1:0] lane_mask;
+
+  assign whole = size64_i || op_i == AmoStoreMasked;
+  assign reverse = endian_i && amo_is_arithmetic(op_i);
+  assign view_half = reverse ? HalfW'(amo_reverse_bytes(DataW'(old_half), 1'b0)) : old_half;
+  assign view_word = reverse ? amo_reverse_bytes(word_i, 1'b1) : word_i;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < ByteMaskW; lane++) begin
+      lane_mask[8*lane+:8] = {8{byte_mask_i[lane]}};
+    end
+  end
+
   // 32-bit operands are extended so that one 64-bit datapath serves both sizes
   always_comb begin
-    if (size64_i) begin
-      left = word_i;
+    if (whole) begin
+      left = view_word;
       right = operand_i;
       expected = compare_i;
     end else if (signed_op) begin
-      left = {{HalfW{old_half[HalfW-1]}}, old_half};
+      left = {{HalfW{view_half[HalfW-1]}}, view_half};
       right = {{HalfW{operand_i[HalfW-1]}}, operand_i[HalfW-1:0]};
       expected = DataW'(compare_i[HalfW-1:0]);
     end else begin
-      left = DataW'(old_half);
+      left = DataW'(view_half);
       right = DataW'(operand_i[HalfW-1:0]);
       expected = DataW'(compare_i[HalfW-1:0]);
     end
@@ -96,6 +118,10 @@ module cmg_amo_alu (
         result = cas_match ? right : left;
         changed_o = cas_match && !equal_o;
       end
+      AmoStoreMasked: begin
+        result = (right & lane_mask) | (left & ~lane_mask);
+        changed_o = |((left ^ right) & lane_mask);
+      end
       default: begin
         result = left;
         changed_o = 1'b0;
@@ -103,13 +129,18 @@ module cmg_amo_alu (
     endcase
   end
 
+  // back to memory byte order
   always_comb begin
-    if (size64_i) begin
-      word_o = result;
+    if (whole) begin
+      word_o = reverse ? amo_reverse_bytes(result, 1'b1) : result;
     end else if (half_i) begin
-      word_o = {result[HalfW-1:0], word_i[HalfW-1:0]};
+      word_o = {
+        reverse ? HalfW'(amo_reverse_bytes(result, 1'b0)) : result[HalfW-1:0], word_i[HalfW-1:0]
+      };
     end else begin
-      word_o = {word_i[DataW-1:HalfW], result[HalfW-1:0]};
+      word_o = {
+        word_i[DataW-1:HalfW], reverse ? HalfW'(amo_reverse_bytes(result, 1'b0)) : result[HalfW-1:0]
+      };
     end
   end
 

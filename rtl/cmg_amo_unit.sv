@@ -1,7 +1,8 @@
 module cmg_amo_unit #(
     parameter cmg_pkg::cmg_cfg_t Cfg = cmg_pkg::CmgCfgSmall,
-    parameter type req_flit_t = cmg_pkg::cmg_req_flit_t,
-    parameter type rsp_flit_t = cmg_pkg::cmg_rsp_flit_t
+    parameter type amo_in_t = cmg_amo_pkg::cmg_amo_in_t,
+    parameter type rsp_flit_t = cmg_pkg::cmg_rsp_flit_t,
+    parameter type chi_ans_t = cmg_amo_pkg::cmg_amo_chi_ans_t
 ) (
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
@@ -9,10 +10,12 @@ module cmg_amo_unit #(
     input  cmg_pkg::cmg_node_t                                node_i,
     input  logic                                              req_valid_i,
     output logic                                              req_ready_o,
-    input  req_flit_t                                         req_i,
+    input  amo_in_t                                           req_i,
     output logic                                              rsp_valid_o,
     input  logic                                              rsp_ready_i,
     output rsp_flit_t                                         rsp_o,
+    output logic                                              chi_ans_valid_o,
+    output chi_ans_t                                          chi_ans_o,
     output logic                                              purge_done_o,
     output cmg_pkg::cmg_slice_event_t                         event_o,
     input  cmg_pkg::cmg_csr_cfg_t                             csr_cfg_i,
@@ -48,6 +51,7 @@ module cmg_amo_unit #(
   } kind_e;
 
   typedef struct packed {
+    cmg_amo_source_e      source;
     kind_e                kind;
     logic [TileIdW-1:0]   src;
     logic [TagW-1:0]      tag;
@@ -55,6 +59,8 @@ module cmg_amo_unit #(
     cmg_amo_op_e          op;
     logic                 size64;
     cmg_wake_e            wake;
+    logic                 endian;
+    logic [ByteMaskW-1:0] byte_mask;
     logic [DataW-1:0]     operand;
     logic [DataW-1:0]     compare;
   } op_t;
@@ -123,28 +129,28 @@ module cmg_amo_unit #(
   assign init_done_o = init_done_q;
 
   // accept stage
-  logic         accept;
-  logic         room_q;
-  op_t          req_op;
-  cmg_amo_req_t req_payload;
-
-  assign req_payload = cmg_amo_req_t'(req_i.payload);
+  logic accept;
+  logic room_q;
+  op_t  req_op;
 
   always_comb begin
-    unique case (req_i.hdr.mtype)
+    unique case (req_i.mtype)
       MsgWait:       req_op.kind = KindWait;
       MsgWakeReturn: req_op.kind = KindWakeReturn;
       MsgPurge:      req_op.kind = KindPurge;
       default:       req_op.kind = KindAmo;
     endcase
-    req_op.src = req_i.hdr.src;
-    req_op.tag = req_i.hdr.tag;
-    req_op.sync_addr = req_payload.sync_addr;
-    req_op.op = req_i.hdr.mtype == MsgAmo ? req_payload.op : AmoLoad;
-    req_op.size64 = req_payload.size64;
-    req_op.wake = req_payload.wake;
-    req_op.operand = req_payload.operand;
-    req_op.compare = req_payload.compare;
+    req_op.source = req_i.source;
+    req_op.src = req_i.src;
+    req_op.tag = req_i.tag;
+    req_op.sync_addr = req_i.sync_addr;
+    req_op.op = req_i.mtype == MsgAmo ? req_i.op : AmoLoad;
+    req_op.size64 = req_i.size64;
+    req_op.wake = req_i.wake;
+    req_op.endian = req_i.endian;
+    req_op.byte_mask = req_i.byte_mask;
+    req_op.operand = req_i.operand;
+    req_op.compare = req_i.compare;
   end
 
   // Two operations on one word are kept at least two cycles apart, so the
@@ -335,9 +341,13 @@ module cmg_amo_unit #(
     end
   end
 
+  // a big-endian operand is reversed here, while it waits for its word
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
       s2_q <= s1_q;
+      if (s1_q.endian && amo_is_arithmetic(s1_q.op)) begin
+        s2_q.operand <= amo_reverse_bytes(s1_q.operand, s1_q.size64);
+      end
       s2_old_q <= s1_source.data;
       s2_corrected_q <= s1_memory && s1_source.corrected;
       s2_fatal_q <= s1_memory && s1_source.fatal;
@@ -356,19 +366,22 @@ module cmg_amo_unit #(
   assign half = s2_q.sync_addr[2];
 
   cmg_amo_alu u_alu (
-      .op_i     (s2_q.op),
-      .size64_i (s2_q.size64),
-      .half_i   (half),
-      .word_i   (s2_old_q),
-      .operand_i(s2_q.operand),
-      .compare_i(s2_q.compare),
-      .word_o   (new_word),
-      .old_o    (old_value),
-      .changed_o(changed),
-      .equal_o  (equal)
+      .op_i       (s2_q.op),
+      .size64_i   (s2_q.size64),
+      .half_i     (half),
+      .endian_i   (s2_q.endian),
+      .byte_mask_i(s2_q.byte_mask),
+      .word_i     (s2_old_q),
+      .operand_i  (s2_q.operand),
+      .compare_i  (s2_q.compare),
+      .word_o     (new_word),
+      .old_o      (old_value),
+      .changed_o  (changed),
+      .equal_o    (equal)
   );
 
   // write decision and ECC injection
+  logic s2_chi;
   logic s2_amo;
   logic s2_wait;
   logic s2_write;
@@ -376,7 +389,8 @@ module cmg_amo_unit #(
   logic inject_used_q;
   logic ecc_used_q;
 
-  assign s2_amo = s2_valid_q && s2_q.kind == KindAmo;
+  assign s2_chi = s2_valid_q && s2_q.source == SourceChi;
+  assign s2_amo = s2_valid_q && s2_q.kind == KindAmo && s2_q.source == SourceMesh;
   assign s2_wait = s2_valid_q && s2_q.kind == KindWait;
   assign s2_write = s2_memory && !s2_fatal_q && (s2_corrected_q || s2_q.op != AmoLoad);
   assign inject = s2_write && csr_cfg_i.ecc_arm && !inject_used_q && cmg_sync_slice(
@@ -677,12 +691,37 @@ module cmg_amo_unit #(
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;
 
+  // CHI answers, never queued because the port always takes them
+  logic     chi_ans_valid_q;
+  chi_ans_t chi_ans_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chi_ans_valid_q <= 1'b0;
+    end else begin
+      chi_ans_valid_q <= s2_chi;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_chi) begin
+      chi_ans_q.tag   <= s2_q.tag;
+      chi_ans_q.fatal <= s2_fatal_q;
+      chi_ans_q.data  <= s2_fatal_q ? '0 : old_value;
+    end
+  end
+
+  assign chi_ans_valid_o = chi_ans_valid_q;
+  assign chi_ans_o = chi_ans_q;
+
   // assertions
 `ifndef SYNTHESIS
   initial begin
     assert (SyncWords >= 2 * CheckLanes && SyncWords <= SliceSyncBytes / 8 &&
         (SyncWords & (SyncWords - 1)) == 0)
     else $fatal(1, "sync_words must be a power of two from 16 to 2048");
+    assert ($bits(cmg_amo_in_t) == AmoInW)
+    else $fatal(1, "AMO request input is not %0d bits", AmoInW);
   end
 
   logic [SlackW-1:0] to_waiter;
@@ -690,17 +729,25 @@ module cmg_amo_unit #(
   assign to_waiter = SlackW'(hold_valid_q) + SlackW'(s1_valid_q) + SlackW'(s2_valid_q) +
       SlackW'(wait_op_valid_q);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> req_i.hdr.mtype == MsgAmo ||
-      req_i.hdr.mtype == MsgWait || req_i.hdr.mtype == MsgWakeReturn ||
-      req_i.hdr.mtype == MsgPurge)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> req_i.mtype == MsgAmo ||
+      req_i.mtype == MsgWait || req_i.mtype == MsgWakeReturn || req_i.mtype == MsgPurge)
   else $error("AMO unit received a foreign request");
+
+  // endian and byte mask come from the port alone, and STORE_MASKED only with a mask
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept && req_i.source == SourceMesh |->
+      !req_i.endian && req_i.byte_mask == '0 && req_op.op != AmoStoreMasked)
+  else $error("mesh request with CHI fields");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept && req_i.source == SourceChi |->
+      req_i.mtype == MsgAmo && (req_i.op == AmoStoreMasked || req_i.byte_mask == '0))
+  else $error("malformed CHI request");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept && is_memory_op(
       req_op.kind
   ) |-> cmg_sync_slice(
       req_op.sync_addr
-  ) == slice_id_i && req_op.op <= AmoCas && req_op.wake != WakeReserved &&
-      (req_op.size64 ? req_op.sync_addr[2:0] == '0 : req_op.sync_addr[1:0] == '0))
+  ) == slice_id_i && (req_op.op <= AmoCas || req_op.op == AmoStoreMasked) && req_op.wake !=
+      WakeReserved && (req_op.size64 ? req_op.sync_addr[2:0] == '0 : req_op.sync_addr[1:0] == '0))
   else $error("malformed sync memory request");
 
   // the hold register issues behind a bubble, and nothing else issues with it
@@ -785,6 +832,20 @@ module cmg_amo_unit #(
       rsp_o
   ))
   else $error("answer changed while waiting");
+
+  // a CHI operation answers on its own output only, in the cycle after s2
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_chi |-> !rsp_push && !marker_push)
+  else $error("CHI operation answered into the mesh queue");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_chi |-> s2_q.kind == KindAmo)
+  else $error("CHI operation of a kind other than AMO");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chi_ans_valid_q == $past(s2_chi))
+  else $error("CHI answer without its operation");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chi_ans_valid_q && chi_ans_q.fatal |->
+      chi_ans_q.data == '0)
+  else $error("data on an uncorrectable CHI answer");
 `endif
 
 endmodule

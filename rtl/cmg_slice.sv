@@ -135,13 +135,30 @@ module cmg_slice #(
   );
 
   // AMO unit and waiter
-  logic         wait_op_valid;
-  cmg_wait_op_t wait_op;
-  logic         wait_room;
+  logic                     wait_op_valid;
+  cmg_wait_op_t             wait_op;
+  logic                     wait_room;
+  cmg_amo_req_t             amo_payload;
+  cmg_amo_pkg::cmg_amo_in_t amo_in;
+
+  assign amo_payload = cmg_amo_req_t'(amo_req.payload);
+
+  always_comb begin
+    amo_in = '0;
+    amo_in.source = cmg_amo_pkg::SourceMesh;
+    amo_in.mtype = amo_req.hdr.mtype;
+    amo_in.src = amo_req.hdr.src;
+    amo_in.tag = amo_req.hdr.tag;
+    amo_in.sync_addr = amo_payload.sync_addr;
+    amo_in.op = amo_payload.op;
+    amo_in.size64 = amo_payload.size64;
+    amo_in.wake = amo_payload.wake;
+    amo_in.operand = amo_payload.operand;
+    amo_in.compare = amo_payload.compare;
+  end
 
   cmg_amo_unit #(
       .Cfg       (Cfg),
-      .req_flit_t(req_flit_t),
       .rsp_flit_t(rsp_flit_t)
   ) u_amo_unit (
       .clk_i          (clk_i),
@@ -150,10 +167,12 @@ module cmg_slice #(
       .node_i         (node_i),
       .req_valid_i    (amo_valid),
       .req_ready_o    (amo_ready),
-      .req_i          (amo_req),
+      .req_i          (amo_in),
       .rsp_valid_o    (rsp_source_valid[2]),
       .rsp_ready_i    (rsp_source_ready[2]),
       .rsp_o          (rsp_source[2]),
+      .chi_ans_valid_o(),
+      .chi_ans_o      (),
       .purge_done_o   (purge_done[2]),
       .event_o        (unit_event[2]),
       .csr_cfg_i      (csr_cfg_i),

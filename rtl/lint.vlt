@@ -49,3 +49,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cmg_amo_unit.sv" -match "*'csr_cfg_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cmg_range_front.sv" -match "*'cmp_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cmg_range_front.sv" -match "*'dec_op_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cmg_range_entries.sv" -match "*'in_i'*"
+
+// the AMO unit's CHI answer output stays open until the CHI port is placed in the slice
+lint_off -rule PINCONNECTEMPTY -file "*rtl/cmg_slice.sv" -match "*'chi_ans_*"

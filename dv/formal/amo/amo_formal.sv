@@ -74,8 +74,7 @@ module amo_formal
   // AMOs on sync word 0 of slice 0, the only word the memory stand-in keeps,
   // with operands sign-extended from 8 bits so that every width wraps and
   // every signed compare flips
-  cmg_req_flit_t    req;
-  cmg_amo_req_t     req_payload;
+  cmg_amo_in_t      req;
   cmg_csr_cfg_t     csr_cfg;
   logic             req_ready;
   logic             rsp_valid;
@@ -90,21 +89,20 @@ module amo_formal
   cmg_err_rec_t     err;
 
   always_comb begin
-    req_payload           = '0;
-    req_payload.sync_addr = SyncAddrW'({req_half_i, 2'b00});
-    req_payload.op        = req_op_i;
-    req_payload.size64    = req_size64_i;
-    req_payload.wake      = req_wake_i;
-    req_payload.operand   = DataW'($signed(req_operand_i));
-    req_payload.compare   = DataW'($signed(req_compare_i));
-    req                   = '0;
-    req.hdr.mtype         = MsgAmo;
-    req.payload           = ReqPayloadW'(req_payload);
+    req              = '0;
+    req.source       = SourceMesh;
+    req.mtype        = MsgAmo;
+    req.sync_addr    = SyncAddrW'({req_half_i, 2'b00});
+    req.op           = req_op_i;
+    req.size64       = req_size64_i;
+    req.wake         = req_wake_i;
+    req.operand      = DataW'($signed(req_operand_i));
+    req.compare      = DataW'($signed(req_compare_i));
 
     // single-bit errors only, in any of the 72 stored bits
-    csr_cfg               = '0;
-    csr_cfg.ecc_arm       = ecc_arm_i;
-    csr_cfg.ecc_mask      = 72'(1) << ecc_bit_i;
+    csr_cfg          = '0;
+    csr_cfg.ecc_arm  = ecc_arm_i;
+    csr_cfg.ecc_mask = 72'(1) << ecc_bit_i;
   end
 
   cmg_amo_unit #(
@@ -120,6 +118,8 @@ module amo_formal
       .rsp_valid_o    (rsp_valid),
       .rsp_ready_i    (rsp_ready_i),
       .rsp_o          (rsp),
+      .chi_ans_valid_o(),
+      .chi_ans_o      (),
       .purge_done_o   (purge_done),
       .event_o        (slice_event),
       .csr_cfg_i      (csr_cfg),

@@ -1,33 +1,40 @@
 module cmg_amo_unit_props
   import cmg_pkg::*;
+  import cmg_amo_pkg::*;
 #(
     parameter cmg_cfg_t Cfg = CmgCfgSmall,
-    parameter type req_flit_t = cmg_req_flit_t,
+    parameter type amo_in_t = cmg_amo_in_t,
     parameter type rsp_flit_t = cmg_rsp_flit_t,
+    parameter type chi_ans_t = cmg_amo_chi_ans_t,
     parameter int unsigned SyncWordW = $clog2(Cfg.sync_words)
 ) (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input logic         [ SliceIdW-1:0] slice_id_i,
-    input logic                         req_valid_i,
-    input logic                         req_ready_o,
-    input req_flit_t                    req_i,
-    input cmg_csr_cfg_t                 csr_cfg_i,
-    input logic                         s2_valid_q,
-    input logic         [          1:0] s2_kind,
-    input logic         [  TileIdW-1:0] s2_src,
-    input logic         [     TagW-1:0] s2_tag,
-    input logic         [SyncAddrW-1:0] s2_sync_addr,
-    input cmg_amo_op_e                  s2_op,
-    input logic                         s2_size64,
-    input cmg_wake_e                    s2_wake,
-    input logic         [    DataW-1:0] s2_operand,
-    input logic         [    DataW-1:0] s2_compare,
-    input logic                         rsp_valid_o,
-    input logic                         rsp_ready_i,
-    input rsp_flit_t                    rsp_o,
-    input logic                         wait_op_valid_o,
-    input cmg_wait_op_t                 wait_op_o
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic            [ SliceIdW-1:0] slice_id_i,
+    input logic                            req_valid_i,
+    input logic                            req_ready_o,
+    input amo_in_t                         req_i,
+    input cmg_csr_cfg_t                    csr_cfg_i,
+    input logic                            s2_valid_q,
+    input cmg_amo_source_e                 s2_source,
+    input logic                            s2_endian,
+    input logic            [ByteMaskW-1:0] s2_byte_mask,
+    input logic            [          1:0] s2_kind,
+    input logic            [  TileIdW-1:0] s2_src,
+    input logic            [     TagW-1:0] s2_tag,
+    input logic            [SyncAddrW-1:0] s2_sync_addr,
+    input cmg_amo_op_e                     s2_op,
+    input logic                            s2_size64,
+    input cmg_wake_e                       s2_wake,
+    input logic            [    DataW-1:0] s2_operand,
+    input logic            [    DataW-1:0] s2_compare,
+    input logic                            rsp_valid_o,
+    input logic                            rsp_ready_i,
+    input rsp_flit_t                       rsp_o,
+    input logic                            chi_ans_valid_o,
+    input chi_ans_t                        chi_ans_o,
+    input logic                            wait_op_valid_o,
+    input cmg_wait_op_t                    wait_op_o
 );
 
   localparam int unsigned SyncWords = Cfg.sync_words;
@@ -46,6 +53,7 @@ module cmg_amo_unit_props
   } word_state_e;
 
   typedef struct packed {
+    cmg_amo_source_e      source;
     logic [1:0]           kind;
     logic [TileIdW-1:0]   src;
     logic [TagW-1:0]      tag;
@@ -53,9 +61,17 @@ module cmg_amo_unit_props
     cmg_amo_op_e          op;
     logic                 size64;
     cmg_wake_e            wake;
+    logic                 endian;
+    logic [ByteMaskW-1:0] byte_mask;
     logic [DataW-1:0]     operand;
     logic [DataW-1:0]     compare;
   } serial_op_t;
+
+  typedef struct packed {
+    logic [TagW-1:0]  tag;
+    logic             fatal;
+    logic [DataW-1:0] data;
+  } chi_answer_t;
 
   typedef struct packed {
     cmg_msg_e         mtype;
@@ -95,34 +111,54 @@ module cmg_amo_unit_props
     return value & mask;
   endfunction
 
+  function automatic logic [DataW-1:0] swap_bytes(logic [DataW-1:0] value, logic size64);
+    logic        [DataW-1:0] swapped;
+    int unsigned             count;
+    count   = size64 ? 8 : 4;
+    swapped = value;
+    for (int unsigned i = 0; i < count; i++) begin
+      swapped[8*i+:8] = value[8*(count-1-i)+:8];
+    end
+    return swapped;
+  endfunction
+
+  function automatic logic big_endian(serial_op_t op);
+    return op.endian && (op.op == AmoAdd || op.op == AmoSmin || op.op == AmoSmax ||
+        op.op == AmoUmin || op.op == AmoUmax);
+  endfunction
+
   function automatic logic [SyncWordW-1:0] word_of(logic [SyncAddrW-1:0] sync_addr);
     return sync_addr[3+:SyncWordW];
   endfunction
 
-  logic         accept;
-  serial_op_t   accepted_op;
-  cmg_amo_req_t req_payload;
-  serial_op_t   s2_seen;
+  logic       accept;
+  serial_op_t accepted_op;
+  serial_op_t s2_seen;
 
   assign accept = req_valid_i && req_ready_o;
-  assign req_payload = cmg_amo_req_t'(req_i.payload);
 
   always_comb begin
-    unique case (req_i.hdr.mtype)
+    unique case (req_i.mtype)
       MsgWait:       accepted_op.kind = KindWait;
       MsgWakeReturn: accepted_op.kind = KindWakeReturn;
       MsgPurge:      accepted_op.kind = KindPurge;
       default:       accepted_op.kind = KindAmo;
     endcase
-    accepted_op.src = req_i.hdr.src;
-    accepted_op.tag = req_i.hdr.tag;
-    accepted_op.sync_addr = req_payload.sync_addr;
-    accepted_op.op = req_i.hdr.mtype == MsgAmo ? req_payload.op : AmoLoad;
-    accepted_op.size64 = req_payload.size64;
-    accepted_op.wake = req_payload.wake;
-    accepted_op.operand = req_payload.operand;
-    accepted_op.compare = req_payload.compare;
+    accepted_op.source = req_i.source;
+    accepted_op.src = req_i.src;
+    accepted_op.tag = req_i.tag;
+    accepted_op.sync_addr = req_i.sync_addr;
+    accepted_op.op = req_i.mtype == MsgAmo ? req_i.op : AmoLoad;
+    accepted_op.size64 = req_i.size64;
+    accepted_op.wake = req_i.wake;
+    accepted_op.endian = req_i.endian;
+    accepted_op.byte_mask = req_i.byte_mask;
+    accepted_op.operand = req_i.operand;
+    accepted_op.compare = req_i.compare;
 
+    s2_seen.source = s2_source;
+    s2_seen.endian = s2_endian;
+    s2_seen.byte_mask = s2_byte_mask;
     s2_seen.kind = s2_kind;
     s2_seen.src = s2_src;
     s2_seen.tag = s2_tag;
@@ -142,6 +178,7 @@ module cmg_amo_unit_props
   word_state_e              shadow_state   [SyncWords];
   serial_op_t               accepted_queue [        $];
   answer_t                  answer_queue   [        $];
+  chi_answer_t              chi_queue      [        $];
   cmg_wait_op_t             wait_queue     [        $];
   logic                     inject_used;
   logic                     model_lost;
@@ -149,6 +186,8 @@ module cmg_amo_unit_props
   // queue heads as the assertions see them
   logic                     accepted_valid;
   serial_op_t               accepted_head;
+  logic                     chi_valid;
+  chi_answer_t              chi_head;
   logic                     answer_valid;
   answer_t                  answer_head;
   logic                     wait_valid;
@@ -157,10 +196,16 @@ module cmg_amo_unit_props
   task automatic mirror_heads();
     accepted_valid = accepted_queue.size() != 0;
     accepted_head  = accepted_valid ? accepted_queue[0] : '0;
-    answer_valid   = answer_queue.size() != 0;
-    answer_head    = answer_valid ? answer_queue[0] : '0;
-    wait_valid     = wait_queue.size() != 0;
-    wait_head      = wait_valid ? wait_queue[0] : '0;
+    // the execute stage holds a big-endian operand reversed
+    if (big_endian(accepted_head)) begin
+      accepted_head.operand = swap_bytes(accepted_head.operand, accepted_head.size64);
+    end
+    chi_valid    = chi_queue.size() != 0;
+    chi_head     = chi_valid ? chi_queue[0] : '0;
+    answer_valid = answer_queue.size() != 0;
+    answer_head  = answer_valid ? answer_queue[0] : '0;
+    wait_valid   = wait_queue.size() != 0;
+    wait_head    = wait_valid ? wait_queue[0] : '0;
   endtask
 
   task automatic execute(serial_op_t op);
@@ -171,8 +216,11 @@ module cmg_amo_unit_props
     logic                         write;
     word_state_e                  state;
     answer_t                      answer;
+    chi_answer_t                  chi_answer;
     cmg_wait_op_t                 wait_op;
     int                           bits;
+    logic         [    DataW-1:0] lanes;
+    logic         [    DataW-1:0] next;
 
     word = word_of(op.sync_addr);
     stored = shadow[word];
@@ -183,6 +231,8 @@ module cmg_amo_unit_props
     answer.mtype = op.kind == KindWait ? MsgWaitRsp : MsgAmoRsp;
     answer.dst = cmg_tile_node(Cfg, op.src);
     answer.tag = op.tag;
+    chi_answer = '0;
+    chi_answer.tag = op.tag;
     wait_op = '0;
     wait_op.returned = 1'b0;
     wait_op.sync_addr = op.sync_addr;
@@ -197,8 +247,13 @@ module cmg_amo_unit_props
     unique case (op.kind)
       KindAmo, KindWait: begin
         if (state == WordDead) begin
-          answer.status = StEcc;
-          answer_queue.push_back(answer);
+          if (op.source == SourceChi) begin
+            chi_answer.fatal = 1'b1;
+            chi_queue.push_back(chi_answer);
+          end else begin
+            answer.status = StEcc;
+            answer_queue.push_back(answer);
+          end
           return;
         end
         write = state == WordCorrectable;
@@ -213,24 +268,52 @@ module cmg_amo_unit_props
             answer_queue.push_back(answer);
           end
         end else begin
-          value = new_value(op.op, op.size64, old, op.operand, op.compare);
-          answer.status = StOk;
-          answer.data = old;
-          answer_queue.push_back(answer);
+          if (big_endian(op)) begin
+            value = swap_bytes(
+                new_value(
+                    op.op,
+                    op.size64,
+                    swap_bytes(
+                        old, op.size64
+                    ),
+                    swap_bytes(
+                        op.operand, op.size64
+                    ),
+                    op.compare
+                ),
+                op.size64
+            );
+          end else begin
+            value = new_value(op.op, op.size64, old, op.operand, op.compare);
+          end
+          if (op.source == SourceChi) begin
+            chi_answer.data = old;
+            chi_queue.push_back(chi_answer);
+          end else begin
+            answer.status = StOk;
+            answer.data   = old;
+            answer_queue.push_back(answer);
+          end
           write = write || op.op != AmoLoad;
-          if (value != old && (op.wake == WakeOne || op.wake == WakeAll)) begin
+          next = op.size64 ? value : op.sync_addr[2] ? {value[31:0], stored[31:0]} :
+              {stored[63:32], value[31:0]};
+          if (op.op == AmoStoreMasked) begin
+            for (int unsigned lane = 0; lane < ByteMaskW; lane++) begin
+              lanes[8*lane+:8] = {8{op.byte_mask[lane]}};
+            end
+            next = (op.operand & lanes) | (stored & ~lanes);
+          end
+          if (next != stored && (op.wake == WakeOne || op.wake == WakeAll)) begin
             wait_op.kind = WaitOpWake;
             wait_op.wake = op.wake;
             wait_queue.push_back(wait_op);
           end
         end
         if (write) begin
-          if (op.size64) begin
-            shadow[word] = value;
-          end else if (op.sync_addr[2]) begin
-            shadow[word] = {value[31:0], stored[31:0]};
+          if (op.kind == KindWait) begin
+            shadow[word] = stored;
           end else begin
-            shadow[word] = {stored[63:32], value[31:0]};
+            shadow[word] = next;
           end
           shadow_state[word] = WordClean;
           if (csr_cfg_i.ecc_arm && !inject_used && cmg_sync_slice(
@@ -277,12 +360,16 @@ module cmg_amo_unit_props
       end
       accepted_queue.delete();
       answer_queue.delete();
+      chi_queue.delete();
       wait_queue.delete();
       inject_used = 1'b0;
       model_lost  = 1'b0;
     end else begin
       if (rsp_fire && answer_checked && answer_queue.size() != 0) begin
         void'(answer_queue.pop_front());
+      end
+      if (chi_ans_valid_o && chi_queue.size() != 0) begin
+        void'(chi_queue.pop_front());
       end
       if (wait_op_valid_o && wait_queue.size() != 0) begin
         void'(wait_queue.pop_front());
@@ -313,6 +400,12 @@ module cmg_amo_unit_props
       (answer_head.status != StOk || rsp_payload.data == answer_head.data))
   else $error("AMO or WAIT answer differs from the serial order");
 
+  // every CHI answer is the serial order's, on the CHI output
+  assert property (@(posedge clk_i) disable iff (!rst_ni || model_lost)
+      chi_ans_valid_o |-> chi_valid && chi_ans_o.tag == chi_head.tag &&
+      chi_ans_o.fatal == chi_head.fatal && chi_ans_o.data == chi_head.data)
+  else $error("CHI answer differs from the serial order");
+
   // the waiter gets the records and wakes of the serial order
   assert property (@(posedge clk_i) disable iff (!rst_ni || model_lost)
       wait_op_valid_o |-> wait_valid && wait_op_o.kind == wait_head.kind &&
@@ -326,8 +419,9 @@ endmodule
 
 bind cmg_amo_unit cmg_amo_unit_props #(
     .Cfg       (Cfg),
-    .req_flit_t(req_flit_t),
-    .rsp_flit_t(rsp_flit_t)
+    .amo_in_t  (amo_in_t),
+    .rsp_flit_t(rsp_flit_t),
+    .chi_ans_t (chi_ans_t)
 ) u_props (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -337,6 +431,9 @@ bind cmg_amo_unit cmg_amo_unit_props #(
     .req_i          (req_i),
     .csr_cfg_i      (csr_cfg_i),
     .s2_valid_q     (s2_valid_q),
+    .s2_source      (s2_q.source),
+    .s2_endian      (s2_q.endian),
+    .s2_byte_mask   (s2_q.byte_mask),
     .s2_kind        (2'(s2_q.kind)),
     .s2_src         (s2_q.src),
     .s2_tag         (s2_q.tag),
@@ -349,6 +446,8 @@ bind cmg_amo_unit cmg_amo_unit_props #(
     .rsp_valid_o    (rsp_valid_o),
     .rsp_ready_i    (rsp_ready_i),
     .rsp_o          (rsp_o),
+    .chi_ans_valid_o(chi_ans_valid_o),
+    .chi_ans_o      (chi_ans_o),
     .wait_op_valid_o(wait_op_valid_o),
     .wait_op_o      (wait_op_o)
 );

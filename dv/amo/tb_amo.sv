@@ -3,6 +3,7 @@ module tb_amo #(
 );
 
   import cmg_pkg::*;
+  import cmg_amo_pkg::*;
 
   localparam cmg_cfg_t Cfg = Reduced ? CmgCfgReduced : CmgCfgSmall;
   localparam int unsigned SliceId = 1;
@@ -18,10 +19,12 @@ module tb_amo #(
   // device under test
   logic             req_valid;
   logic             req_ready;
-  cmg_req_flit_t    req_flit;
+  cmg_amo_in_t      req_in;
   logic             rsp_valid;
   logic             rsp_ready;
   cmg_rsp_flit_t    rsp_flit;
+  logic             chi_ans_valid;
+  cmg_amo_chi_ans_t chi_ans;
   logic             purge_done;
   cmg_slice_event_t slice_event;
   cmg_csr_cfg_t     csr_cfg;
@@ -35,8 +38,9 @@ module tb_amo #(
 
   cmg_amo_unit #(
       .Cfg       (Cfg),
-      .req_flit_t(cmg_req_flit_t),
-      .rsp_flit_t(cmg_rsp_flit_t)
+      .amo_in_t  (cmg_amo_in_t),
+      .rsp_flit_t(cmg_rsp_flit_t),
+      .chi_ans_t (cmg_amo_chi_ans_t)
   ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -44,10 +48,12 @@ module tb_amo #(
       .node_i         (SliceNode),
       .req_valid_i    (req_valid),
       .req_ready_o    (req_ready),
-      .req_i          (req_flit),
+      .req_i          (req_in),
       .rsp_valid_o    (rsp_valid),
       .rsp_ready_i    (rsp_ready),
       .rsp_o          (rsp_flit),
+      .chi_ans_valid_o(chi_ans_valid),
+      .chi_ans_o      (chi_ans),
       .purge_done_o   (purge_done),
       .event_o        (slice_event),
       .csr_cfg_i      (csr_cfg),
@@ -92,6 +98,13 @@ module tb_amo #(
   } expect_wait_t;
 
   typedef struct {
+    logic [TagW-1:0] tag;
+    bit              fatal;
+    bit              check_data;
+    logic [63:0]     data;
+  } expect_chi_t;
+
+  typedef struct {
     cmg_err_code_e code;
     int            tile;
     logic [39:0]   addr;
@@ -102,10 +115,12 @@ module tb_amo #(
   expect_rsp_t         expect_rsp       [    $];
   expect_wait_t        expect_wait      [    $];
   expect_err_t         expect_err       [    $];
+  expect_chi_t         expect_chi       [    $];
   bit                  inject_armed;
   int                  inject_word;
   int                  inject_bits;
   longint              model_amo;
+  longint              model_chi;
   longint              model_wait;
   longint              model_ecc_used;
   longint              model_corrected;
@@ -122,6 +137,7 @@ module tb_amo #(
     expect_rsp.delete();
     expect_wait.delete();
     expect_err.delete();
+    expect_chi.delete();
     inject_armed = 1'b0;
   endfunction
 
@@ -181,6 +197,17 @@ module tb_amo #(
     expect_rsp.push_back(item);
   endfunction
 
+  // a masked store returns no data to the port, so only its tag and error are checked
+  function automatic void expect_chi_answer(logic [TagW-1:0] tag, bit fatal, logic [63:0] data,
+                                            bit check_data = 1'b1);
+    expect_chi_t item;
+    item.tag = tag;
+    item.fatal = fatal;
+    item.check_data = check_data;
+    item.data = data;
+    expect_chi.push_back(item);
+  endfunction
+
   function automatic void expect_wait_op(cmg_wait_kind_e kind, bit returned, cmg_wake_e wake,
                                          logic [SyncAddrW-1:0] sync_addr, bit size64, int tile,
                                          logic [TagW-1:0] tag);
@@ -209,70 +236,129 @@ module tb_amo #(
     end
   endfunction
 
-  task automatic model_request(cmg_req_flit_t flit);
-    cmg_amo_req_t        amo;
-    int                  tile;
-    int                  word;
-    bit                  half;
-    logic         [63:0] stored;
-    logic         [63:0] old;
-    logic         [63:0] value;
-    expect_rsp_t         marker;
-    amo  = cmg_amo_req_t'(flit.payload);
-    tile = int'(flit.hdr.src);
+  // A CHI operation works on the bytes at its address in memory order. With
+  // endian set, ADD and the min and max operations read the lowest address as
+  // the most significant byte, and a masked store replaces the enabled lanes.
+  function automatic logic [63:0] chi_new_word(cmg_amo_in_t in, logic [63:0] stored);
+    logic [ 7:0] bytes  [8];
+    logic [ 7:0] operand[8];
+    int          first;
+    int          count;
+    logic [63:0] old;
+    logic [63:0] arg0;
+    logic [63:0] arg1;
+    logic [63:0] value;
+    logic [63:0] word;
+    bit          big;
+    for (int lane = 0; lane < 8; lane++) begin
+      bytes[lane]   = stored[8*lane+:8];
+      operand[lane] = in.operand[8*lane+:8];
+    end
+    if (in.op == AmoStoreMasked) begin
+      for (int lane = 0; lane < 8; lane++) begin
+        word[8*lane+:8] = in.byte_mask[lane] ? operand[lane] : bytes[lane];
+      end
+      return word;
+    end
+    count = in.size64 ? 8 : 4;
+    first = in.size64 ? 0 : (in.sync_addr[2] ? 4 : 0);
+    big = in.endian && (in.op == AmoAdd || in.op == AmoSmin || in.op == AmoSmax ||
+        in.op == AmoUmin || in.op == AmoUmax);
+    old = '0;
+    arg0 = '0;
+    for (int i = 0; i < count; i++) begin
+      if (big) begin
+        old  = (old << 8) | 64'(bytes[first+i]);
+        arg0 = (arg0 << 8) | 64'(operand[i]);
+      end else begin
+        old[8*i+:8]  = bytes[first+i];
+        arg0[8*i+:8] = operand[i];
+      end
+    end
+    arg1  = in.compare;
+    value = amo_new_value(in.op, in.size64, old, arg0, arg1);
+    word  = stored;
+    for (int i = 0; i < count; i++) begin
+      word[8*(first+i)+:8] = big ? value[8*(count-1-i)+:8] : value[8*i+:8];
+    end
+    return word;
+  endfunction
+
+  task automatic model_request(cmg_amo_in_t in);
+    int                 tile;
+    int                 word;
+    bit                 half;
+    bit                 chi;
+    logic        [63:0] stored;
+    logic        [63:0] old;
+    logic        [63:0] value;
+    logic        [63:0] new_word;
+    expect_rsp_t        marker;
+    tile = int'(in.src);
+    chi  = in.source == SourceChi;
     // word index bits above the implemented words are ignored
-    word = int'(amo.sync_addr[13:3]) % Words;
-    half = amo.sync_addr[2];
-    case (flit.hdr.mtype)
+    word = int'(in.sync_addr[13:3]) % Words;
+    half = in.sync_addr[2];
+    case (in.mtype)
       MsgAmo, MsgWait: begin
-        if (flit.hdr.mtype == MsgAmo) begin
+        if (chi) begin
+          model_chi++;
+        end else if (in.mtype == MsgAmo) begin
           model_amo++;
         end else begin
           model_wait++;
         end
         if (model_state[word] == WordDead) begin
-          expect_error(ErrEccFatal, tile, amo.sync_addr);
-          expect_answer(flit.hdr.mtype == MsgAmo ? MsgAmoRsp : MsgWaitRsp, tile, flit.hdr.tag,
-                        StEcc, '0);
+          expect_error(ErrEccFatal, tile, in.sync_addr);
+          if (chi) begin
+            expect_chi_answer(in.tag, 1'b1, '0);
+          end else begin
+            expect_answer(in.mtype == MsgAmo ? MsgAmoRsp : MsgWaitRsp, tile, in.tag, StEcc, '0);
+          end
           return;
         end
         stored = model_value[word];
-        old = amo.size64 ? stored : (half ? stored >> 32 : stored & 64'hFFFF_FFFF);
+        old = in.size64 ? stored : (half ? stored >> 32 : stored & 64'hFFFF_FFFF);
         if (model_state[word] == WordCorrectable) begin
-          expect_error(ErrEccCorrected, tile, amo.sync_addr);
+          expect_error(ErrEccCorrected, tile, in.sync_addr);
         end
-        if (flit.hdr.mtype == MsgWait) begin
+        if (in.mtype == MsgWait) begin
           if (model_state[word] == WordCorrectable) begin
             model_write(word, stored);
           end
-          if (old == (amo.size64 ? amo.operand : amo.operand & 64'hFFFF_FFFF)) begin
+          if (old == (in.size64 ? in.operand : in.operand & 64'hFFFF_FFFF)) begin
             model_records++;
-            expect_wait_op(WaitOpRecord, 1'b0, WakeNone, amo.sync_addr, amo.size64, tile,
-                           flit.hdr.tag);
+            expect_wait_op(WaitOpRecord, 1'b0, WakeNone, in.sync_addr, in.size64, tile, in.tag);
           end else begin
             model_mismatches++;
-            expect_answer(MsgWaitRsp, tile, flit.hdr.tag, StMismatch, '0);
+            expect_answer(MsgWaitRsp, tile, in.tag, StMismatch, '0);
           end
           return;
         end
-        value = amo_new_value(amo.op, amo.size64, old, amo.operand, amo.compare);
-        expect_answer(MsgAmoRsp, tile, flit.hdr.tag, StOk, old);
-        if (amo.op != AmoLoad || model_state[word] == WordCorrectable) begin
-          if (amo.size64) begin
-            model_write(word, value);
+        if (chi) begin
+          new_word = chi_new_word(in, stored);
+          expect_chi_answer(in.tag, 1'b0, old, in.op != AmoStoreMasked);
+        end else begin
+          value = amo_new_value(in.op, in.size64, old, in.operand, in.compare);
+          if (in.size64) begin
+            new_word = value;
           end else if (half) begin
-            model_write(word, {value[31:0], stored[31:0]});
+            new_word = {value[31:0], stored[31:0]};
           end else begin
-            model_write(word, {stored[63:32], value[31:0]});
+            new_word = {stored[63:32], value[31:0]};
           end
+          expect_answer(MsgAmoRsp, tile, in.tag, StOk, old);
         end
-        if (value != old && (amo.wake == WakeOne || amo.wake == WakeAll)) begin
+        if (in.op != AmoLoad || model_state[word] == WordCorrectable) begin
+          model_write(word, new_word);
+        end
+        if (new_word != stored && (in.wake == WakeOne || in.wake == WakeAll)) begin
           model_wakes++;
-          expect_wait_op(WaitOpWake, 1'b0, amo.wake, amo.sync_addr, amo.size64, tile, flit.hdr.tag);
+          expect_wait_op(WaitOpWake, 1'b0, in.wake, in.sync_addr, in.size64, tile, in.tag);
         end
       end
       MsgWakeReturn: begin
-        expect_wait_op(WaitOpWake, 1'b1, WakeOne, amo.sync_addr, amo.size64, tile, flit.hdr.tag);
+        expect_wait_op(WaitOpWake, 1'b1, WakeOne, in.sync_addr, in.size64, tile, in.tag);
       end
       MsgPurge: begin
         expect_wait_op(WaitOpPurge, 1'b0, WakeNone, '0, 1'b0, tile, '0);
@@ -286,21 +372,21 @@ module tb_amo #(
         };
         expect_rsp.push_back(marker);
       end
-      default: fail($sformatf("test sent %s to the AMO unit", flit.hdr.mtype.name()));
+      default: fail($sformatf("test sent %s to the AMO unit", in.mtype.name()));
     endcase
   endtask
 
   // request driver
 
-  cmg_req_flit_t send_queue      [$];
-  int            gap_percent;
-  int            ready_percent;
-  int            room_percent;
-  int            alias_percent;
-  bit            req_taken;
-  longint        req_count;
-  longint        first_req_cycle;
-  longint        last_req_cycle;
+  cmg_amo_in_t send_queue      [$];
+  int          gap_percent;
+  int          ready_percent;
+  int          room_percent;
+  int          alias_percent;
+  bit          req_taken;
+  longint      req_count;
+  longint      first_req_cycle;
+  longint      last_req_cycle;
 
   // at a preset with fewer words, some requests name a word through an alias
   function automatic int alias_of(int word);
@@ -310,9 +396,28 @@ module tb_amo #(
     return word + Words * $urandom_range(AddressWords / Words - 1);
   endfunction
 
-  function automatic cmg_req_flit_t make_req(cmg_msg_e mtype, int tile, int tag, int word, bit half,
-                                             bit size64, cmg_amo_op_e op, cmg_wake_e wake,
-                                             logic [63:0] operand, logic [63:0] compare);
+  // the slice fills the unit's input from the mesh flit, with the CHI fields zero
+  function automatic cmg_amo_in_t mesh_input(cmg_req_flit_t flit);
+    cmg_amo_req_t amo;
+    cmg_amo_in_t  in;
+    amo          = cmg_amo_req_t'(flit.payload);
+    in           = '0;
+    in.source    = SourceMesh;
+    in.mtype     = flit.hdr.mtype;
+    in.src       = flit.hdr.src;
+    in.tag       = flit.hdr.tag;
+    in.sync_addr = amo.sync_addr;
+    in.op        = amo.op;
+    in.size64    = amo.size64;
+    in.wake      = amo.wake;
+    in.operand   = amo.operand;
+    in.compare   = amo.compare;
+    return in;
+  endfunction
+
+  function automatic cmg_amo_in_t make_req(cmg_msg_e mtype, int tile, int tag, int word, bit half,
+                                           bit size64, cmg_amo_op_e op, cmg_wake_e wake,
+                                           logic [63:0] operand, logic [63:0] compare);
     cmg_amo_req_t amo;
     amo = '0;
     amo.sync_addr = sync_addr_of(alias_of(word), size64 ? 1'b0 : half);
@@ -321,8 +426,47 @@ module tb_amo #(
     amo.wake = wake;
     amo.operand = operand;
     amo.compare = compare;
-    return request_flit(mtype, tile, tag, amo);
+    return mesh_input(request_flit(mtype, tile, tag, amo));
   endfunction
+
+  // CHI operations as the port issues them: source 1, tile zero, operand in the
+  // low bits except for a masked store, whose operand stays in its lanes
+  function automatic cmg_amo_in_t make_chi(int word, bit half, bit size64, cmg_amo_op_e op,
+                                           bit endian, logic [7:0] byte_mask, cmg_wake_e wake,
+                                           logic [63:0] operand, logic [63:0] compare);
+    cmg_amo_in_t in;
+    in           = '0;
+    in.source    = SourceChi;
+    in.mtype     = MsgAmo;
+    in.src       = '0;
+    in.tag       = TagW'($urandom_range(255));
+    in.sync_addr = sync_addr_of(alias_of(word), size64 ? 1'b0 : half);
+    in.op        = op;
+    in.size64    = size64;
+    in.wake      = wake;
+    in.endian    = endian;
+    in.byte_mask = op == AmoStoreMasked ? byte_mask : '0;
+    in.operand   = operand;
+    in.compare   = compare;
+    return in;
+  endfunction
+
+  task automatic send_chi(int word, bit half, bit size64, cmg_amo_op_e op, bit endian,
+                          logic [63:0] operand, logic [63:0] compare = '0,
+                          cmg_wake_e wake = WakeNone);
+    send_queue.push_back(make_chi(word, half, size64, op, endian, '0, wake, operand, compare));
+  endtask
+
+  // size64 and address bit 2 name the halves that hold an enabled byte, both when none does
+  task automatic send_masked(int word, logic [7:0] byte_mask, logic [63:0] data,
+                             cmg_wake_e wake = WakeNone);
+    bit low;
+    bit high;
+    low  = byte_mask[3:0] != '0;
+    high = byte_mask[7:4] != '0;
+    send_queue.push_back(
+        make_chi(word, high && !low, low == high, AmoStoreMasked, 1'b0, byte_mask, wake, data, '0));
+  endtask
 
   task automatic send_amo(int word, bit half, bit size64, cmg_amo_op_e op,
                           cmg_wake_e wake = WakeNone, logic [63:0] operand = '0,
@@ -389,7 +533,7 @@ module tb_amo #(
     if (idle) begin
       req_valid <= 1'b0;
       if (send_queue.size() > 0 && $urandom_range(99) >= gap_percent) begin
-        req_flit  <= send_queue.pop_front();
+        req_in    <= send_queue.pop_front();
         req_valid <= 1'b1;
       end
     end
@@ -402,6 +546,7 @@ module tb_amo #(
   bit            rsp_waiting;
   cmg_rsp_flit_t rsp_held;
   longint        seen_amo;
+  longint        seen_chi;
   longint        seen_wait;
   longint        seen_ecc_used;
   longint        seen_purges;
@@ -482,6 +627,27 @@ module tb_amo #(
     end
   endtask
 
+  task automatic check_chi(cmg_amo_chi_ans_t answer);
+    expect_chi_t item;
+    if (expect_chi.size() == 0) begin
+      fail($sformatf("unexpected CHI answer tag %0d", answer.tag));
+    end
+    item = expect_chi.pop_front();
+    if (answer.tag != item.tag || answer.fatal != item.fatal ||
+        (item.check_data && answer.data != item.data)) begin
+      fail($sformatf(
+           "CHI answer mismatch: got tag %0d fatal %0d data %h, expected tag %0d fatal %0d data %h",
+           answer.tag,
+           answer.fatal,
+           answer.data,
+           item.tag,
+           item.fatal,
+           item.data
+           ));
+    end
+    seen_chi++;
+  endtask
+
   task automatic check_err(cmg_err_rec_t record);
     expect_err_t item;
     if (expect_err.size() == 0) begin
@@ -524,10 +690,11 @@ module tb_amo #(
         end
         last_req_cycle = cycle;
         req_count++;
-        model_request(req_flit);
+        model_request(req_in);
         req_taken = 1'b1;
       end
-      if (!init_done && (rsp_valid || wait_op_valid || err_valid || ecc_used || purge_done)) begin
+      if (!init_done && (rsp_valid || chi_ans_valid || wait_op_valid || err_valid || ecc_used ||
+                         purge_done)) begin
         fail("output before the zeroing sweep ended");
       end
       if (rsp_waiting && (!rsp_valid || rsp_flit != rsp_held)) begin
@@ -537,6 +704,9 @@ module tb_amo #(
       rsp_held = rsp_flit;
       if (rsp_valid && rsp_ready) begin
         check_rsp(rsp_flit);
+      end
+      if (chi_ans_valid) begin
+        check_chi(chi_ans);
       end
       if (purge_done) begin
         seen_purges++;
@@ -609,7 +779,7 @@ module tb_amo #(
 
   task automatic drain(int margin = 20);
     while (send_queue.size() > 0 || req_valid || expect_rsp.size() > 0 ||
-           expect_wait.size() > 0 || expect_err.size() > 0) begin
+           expect_wait.size() > 0 || expect_err.size() > 0 || expect_chi.size() > 0) begin
       @(posedge clk);
     end
     repeat (margin) @(posedge clk);
@@ -658,9 +828,12 @@ module tb_amo #(
     if (seen_ecc_used != model_ecc_used) begin
       fail($sformatf("ecc_used pulsed %0d times, model %0d", seen_ecc_used, model_ecc_used));
     end
+    if (seen_chi != model_chi) begin
+      fail($sformatf("%0d CHI answers, model %0d", seen_chi, model_chi));
+    end
     $display(
-        "- %0d requests: %0d AMOs, %0d WAITs (%0d recorded, %0d mismatched), %0d wakes, %0d purges",
-        req_count, model_amo, model_wait, model_records, model_mismatches, model_wakes,
+        "- %0d requests: %0d AMOs, %0d CHI, %0d WAITs (%0d recorded, %0d mismatched), %0d wakes, %0d purges",
+        req_count, model_amo, model_chi, model_wait, model_records, model_mismatches, model_wakes,
         seen_purges);
     $display("- ECC: %0d corrected, %0d uncorrectable, %0d injections used", model_corrected,
              model_fatal, model_ecc_used);
@@ -1012,6 +1185,8 @@ module tb_amo #(
       model_clear();
       csr_cfg.ecc_arm = 1'b0;
       seen_amo = 0;
+      seen_chi = 0;
+      model_chi = 0;
       seen_wait = 0;
       seen_ecc_used = 0;
       model_amo = 0;
@@ -1029,6 +1204,241 @@ module tb_amo #(
     end
   endtask
 
+  // CHI operations
+
+  function automatic logic [63:0] lanes_of(logic [7:0] byte_mask);
+    logic [63:0] lanes;
+    for (int lane = 0; lane < 8; lane++) begin
+      lanes[8*lane+:8] = {8{byte_mask[lane]}};
+    end
+    return lanes;
+  endfunction
+
+  task automatic send_random_chi(int word);
+    int                 kind;
+    bit                 size64;
+    bit                 half;
+    cmg_amo_op_e        op;
+    logic        [63:0] current;
+    kind = $urandom_range(9);
+    size64 = $urandom_range(1);
+    half = $urandom_range(1);
+    current = current_of(word, half, size64);
+    if (kind < 2) begin
+      send_masked(word, 8'($urandom_range(255)), {$urandom, $urandom}, cmg_wake_e'($urandom_range(2
+                  )));
+    end else if (kind < 3) begin
+      send_chi(word, 1'b0, 1'b1, AmoLoad, 1'b0, '0);
+    end else begin
+      op = cmg_amo_op_e'($urandom_range(int'(AmoSwap), int'(AmoCas)));
+      send_chi(word, half, size64, op, $urandom_range(1), pick_operand(size64, current),
+               $urandom_range(1) ? current : pick_operand(size64, current),
+               cmg_wake_e'($urandom_range(2)));
+    end
+  endtask
+
+  // every byte-mask class: each single byte, each half, all and none
+  task automatic test_store_masked();
+    logic [7:0] masks[$];
+    for (int lane = 0; lane < 8; lane++) begin
+      masks.push_back(8'(1 << lane));
+    end
+    masks.push_back(8'h0F);
+    masks.push_back(8'hF0);
+    masks.push_back(8'hFF);
+    masks.push_back(8'h00);
+    for (int i = 0; i < 8; i++) begin
+      masks.push_back(8'($urandom_range(255)));
+    end
+    foreach (masks[m]) begin
+      for (int i = 0; i < 4; i++) begin
+        int          word;
+        logic [63:0] old;
+        logic [63:0] data;
+        word = $urandom_range(Words - 1);
+        send_amo(word, 1'b0, 1'b1, AmoSwap, WakeNone, {$urandom, $urandom});
+        drain(2);
+        old = model_value[word];
+        // the second case keeps the enabled bytes and changes only the others, which must not wake
+        data = i == 1 ?
+            (old & lanes_of(masks[m])) | (~old & ~lanes_of(masks[m])) : {$urandom, $urandom};
+        send_masked(word, masks[m], data, i % 2 == 1 ? WakeOne : WakeAll);
+        send_amo(word, 1'b0, 1'b1, AmoLoad);
+        drain(2);
+        if (model_value[word] != ((data & lanes_of(masks[m])) | (old & ~lanes_of(masks[m])))) begin
+          fail("masked store model disagrees with the byte-mask rule");
+        end
+      end
+    end
+    // back to back on one word, through the bypass
+    for (int i = 0; i < 200; i++) begin
+      send_masked(7, 8'($urandom_range(255)), {$urandom, $urandom}, cmg_wake_e'($urandom_range(2)));
+      if (i % 3 == 0) begin
+        send_amo(7, $urandom_range(1), $urandom_range(1), AmoLoad);
+      end
+    end
+    drain();
+  endtask
+
+  task automatic endian_case(cmg_amo_op_e op, bit size64, bit half, logic [63:0] stored,
+                             logic [63:0] operand, bit endian);
+    int word;
+    word = $urandom_range(Words - 1);
+    send_amo(word, 1'b0, 1'b1, AmoSwap, WakeNone, stored);
+    send_chi(word, half, size64, op, endian, operand, '0, cmg_wake_e'($urandom_range(2)));
+    send_amo(word, 1'b0, 1'b1, AmoLoad);
+  endtask
+
+  // operands and memory bytes that tell the byte orders apart
+  function automatic logic [63:0] endian_value(int kind);
+    case (kind)
+      0: return 64'h0000_00FF_0000_00FF;
+      1: return 64'h0100_0000_0100_0000;
+      2: return 64'h0000_0080_0000_0080;
+      3: return 64'h8000_0000_8000_0000;
+      4: return 64'hFF00_00FF_FF00_00FF;
+      5: return 64'h0102_0304_0506_0708;
+      6: return '1;
+      default: return {$urandom, $urandom};
+    endcase
+  endfunction
+
+  // every arithmetic operation big-endian at 4 and 8 bytes, little-endian beside it
+  task automatic test_endian();
+    cmg_amo_op_e        ops           [5] = '{AmoAdd, AmoSmin, AmoSmax, AmoUmin, AmoUmax};
+    int                 word;
+    logic        [63:0] expected_word;
+
+    // memory bytes 00 00 00 FF and operand bytes 00 00 00 01 at Addr
+    word = 3;
+    for (int endian = 0; endian < 2; endian++) begin
+      send_amo(word, 1'b0, 1'b1, AmoSwap, WakeNone, 64'h0123_4567_FF00_0000);
+      drain(2);
+      send_chi(word, 1'b0, 1'b0, AmoAdd, endian, 64'h0100_0000);
+      drain(2);
+      expected_word = endian ? 64'h0123_4567_0001_0000 : 64'h0123_4567_0000_0000;
+      if (model_value[word] != expected_word) begin
+        fail($sformatf(
+             "worked example: model word %h, expected %h", model_value[word], expected_word));
+      end
+      send_amo(word, 1'b0, 1'b1, AmoLoad);
+      drain(2);
+    end
+
+    foreach (ops[o]) begin
+      for (int size = 0; size < 2; size++) begin
+        for (int half = 0; half < 2 - size; half++) begin
+          for (int endian = 0; endian < 2; endian++) begin
+            for (int a = 0; a < 8; a++) begin
+              for (int b = 0; b < 8; b++) begin
+                endian_case(ops[o], size, half, endian_value(a), endian_value(b), endian);
+              end
+              drain(2);
+            end
+          end
+        end
+      end
+    end
+
+    // the bitwise operations, swap and compare ignore endian
+    for (int i = 0; i < 200; i++) begin
+      word = $urandom_range(Words - 1);
+      send_amo(word, 1'b0, 1'b1, AmoSwap, WakeNone, {$urandom, $urandom});
+      send_chi(word, $urandom_range(1), $urandom_range(1), cmg_amo_op_e'($urandom_range(
+               int'(AmoSwap), int'(AmoCas))), 1'b1, {$urandom, $urandom}, $urandom_range(1
+               ) ? model_value[word] : {$urandom, $urandom});
+      send_amo(word, 1'b0, 1'b1, AmoLoad);
+      drain(2);
+    end
+
+    // big-endian operations back to back on one word
+    for (int i = 0; i < 300; i++) begin
+      send_chi(11, $urandom_range(1), $urandom_range(1), ops[$urandom_range(4)], 1'b1, pick_operand(
+               1'b1, model_value[11]));
+    end
+    drain();
+  endtask
+
+  // CHI operations mixed into mesh traffic, and CHI answers while mesh answers stall
+  task automatic test_chi_mixed();
+    int     pool            [4];
+    longint stalled_answers;
+    ready_percent = 0;
+    for (int i = 0; i < 2; i++) begin
+      send_amo($urandom_range(Words - 1), 1'b0, 1'b1, AmoAdd, WakeNone, 64'd1);
+    end
+    for (int i = 0; i < 6; i++) begin
+      send_random_chi($urandom_range(Words - 1));
+    end
+    stalled_answers = 0;
+    repeat (40) begin
+      @(posedge clk);
+      if (chi_ans_valid && rsp_valid) begin
+        stalled_answers++;
+      end
+    end
+    if (stalled_answers == 0) begin
+      fail("no CHI answer while a mesh answer was stalled");
+    end
+    ready_percent = 100;
+    drain();
+    for (int phase = 0; phase < 6; phase++) begin
+      ready_percent = phase % 2 == 0 ? 30 : 90;
+      room_percent  = phase % 3 == 0 ? 60 : 100;
+      gap_percent   = phase < 3 ? 0 : 20;
+      for (int i = 0; i < 4; i++) begin
+        pool[i] = $urandom_range(Words - 1);
+      end
+      for (int i = 0; i < 800; i++) begin
+        int word;
+        while (send_queue.size() >= 2) begin
+          @(posedge clk);
+        end
+        word = phase % 2 == 0 ? pool[$urandom_range(3)] : $urandom_range(Words - 1);
+        if ($urandom_range(1)) begin
+          send_random_chi(word);
+        end else if ($urandom_range(4) == 0) begin
+          send_wait(word, $urandom_range(1), 1'b1, current_of(word, 1'b0, 1'b1));
+        end else begin
+          send_amo(word, $urandom_range(1), $urandom_range(1), cmg_amo_op_e'($urandom_range(AmoCas
+                   )), cmg_wake_e'($urandom_range(2)), {$urandom, $urandom}, current_of(
+                   word, 1'b0, 1'b1));
+        end
+      end
+      drain();
+    end
+  endtask
+
+  // a double-bit error fails every CHI operation on the word, a single-bit one is corrected
+  task automatic test_chi_ecc();
+    for (int i = 0; i < 12; i++) begin
+      int word;
+      // a word killed by an earlier round would never use the injection
+      word = (5 * i + 1) % Words;
+      send_amo(word, 1'b0, 1'b1, AmoSwap, WakeNone, {$urandom, $urandom});
+      drain();
+      arm_injection(word, i % 2 == 0 ? 2 : 1);
+      if (i % 4 < 2) begin
+        send_chi(word, 1'b0, 1'b1, AmoAdd, 1'b1, 64'd5);
+      end else begin
+        send_masked(word, 8'hFF, {$urandom, $urandom}, WakeAll);
+      end
+      send_chi(word, 1'b0, 1'b1, AmoLoad, 1'b0, '0);
+      send_masked(word, 8'hFF, {$urandom, $urandom}, WakeOne);
+      for (int j = 0; j < 10; j++) begin
+        send_random_chi(word);
+      end
+      send_amo(word, 1'b0, 1'b1, AmoLoad);
+      drain();
+      if (seen_ecc_used != model_ecc_used || inject_armed) begin
+        fail("injection not used by the next write");
+      end
+    end
+    if (model_corrected == 0 || model_fatal == 0) begin
+      fail("CHI ECC test met no corrected or no uncorrectable error");
+    end
+  endtask
+
   // main
 
   initial begin
@@ -1039,7 +1449,7 @@ module tb_amo #(
     room_percent = 100;
     alias_percent = Words < AddressWords ? 50 : 0;
     req_valid = 1'b0;
-    req_flit = '0;
+    req_in = '0;
     req_taken = 1'b0;
     rsp_ready = 1'b1;
     wait_room = 1'b1;
@@ -1069,6 +1479,10 @@ module tb_amo #(
       "amo_sweep": begin
       end
       "amo_reset": test_reset();
+      "amo_store_masked": test_store_masked();
+      "amo_endian": test_endian();
+      "amo_chi_mixed": test_chi_mixed();
+      "amo_chi_ecc": test_chi_ecc();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

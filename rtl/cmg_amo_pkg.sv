@@ -86,7 +86,7 @@ package cmg_amo_pkg;
   endfunction
 
   function automatic logic [cmg_pkg::DataW-1:0] amo_reverse_bytes(logic [cmg_pkg::DataW-1:0] value,
-                                                              logic size64);
+                                                                  logic size64);
     logic [cmg_pkg::DataW-1:0] reversed;
     reversed = value;
     if (size64) begin

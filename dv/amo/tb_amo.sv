@@ -832,9 +832,10 @@ module tb_amo #(
       fail($sformatf("%0d CHI answers, model %0d", seen_chi, model_chi));
     end
     $display(
-        "- %0d requests: %0d AMOs, %0d CHI, %0d WAITs (%0d recorded, %0d mismatched), %0d wakes, %0d purges",
-        req_count, model_amo, model_chi, model_wait, model_records, model_mismatches, model_wakes,
+        "- %0d requests: %0d AMOs, %0d WAITs (%0d recorded, %0d mismatched), %0d wakes, %0d purges",
+        req_count, model_amo, model_wait, model_records, model_mismatches, model_wakes,
         seen_purges);
+    $display("- %0d CHI operations answered on their own output", model_chi);
     $display("- ECC: %0d corrected, %0d uncorrectable, %0d injections used", model_corrected,
              model_fatal, model_ecc_used);
     $display("- at most %0d wait operations arrived while the waiter showed no room",

@@ -4,6 +4,8 @@
   localparam int unsigned SliceSyncWords = SliceSyncBytes / 8;
   localparam longint unsigned AmoSearchLimit = 2000000;
   localparam int unsigned AmoMaxCandidates = 256;
+  // the CHI port of slice s orders its operations as one more source, NumTiles + s
+  localparam int unsigned NumSources = NumTiles + NumSlices;
 
   // the interface gives no bound on the zeroing sweep; the model allows this many cycles
   // after rst_ni before INIT_STATUS bit 1 must read 1
@@ -32,6 +34,12 @@
     bit              dropped;
     longint unsigned reset_cycle;
     bit              settled;
+    bit              chi;
+    bit              chi_skip;
+    logic [1:0]      chi_kind;
+    logic [1:0]      chi_halves;
+    logic [7:0]      chi_mask;
+    bit              chi_reverse;
   } amo_op_t;
 
   // one possible state of a sync word: value, which halves are known, stored error
@@ -84,6 +92,7 @@
   endfunction
 
   function automatic string amo_op_text(amo_op_t op);
+    if (op.chi) return chi_op_text(op);
     return $sformatf(
         "%s tile %0d window %0d %s%0d %s op %0d wake %0d arg %s cmp %s launched %0d final %0d code %0d old %s%s",
         op.is_wait ? "WAIT" : "AMO", op.tile, op.window, op.high ? "high " : "",
@@ -365,8 +374,8 @@
   longint unsigned sr_zob[$];
   int unsigned sr_need[$];
   int unsigned sr_final_order[$];
-  int unsigned sr_tile_list[NumTiles][$];
-  int unsigned sr_tile_next[NumTiles];
+  int unsigned sr_tile_list[NumSources][$];
+  int unsigned sr_tile_next[NumSources];
   int unsigned sr_wl[$];
   longint unsigned sr_hash_placed;
   bit sr_visited[longint unsigned];
@@ -445,7 +454,8 @@
   endfunction
 
   function automatic bit amo_overlap(amo_op_t writer, amo_op_t waiter);
-    return (amo_halves(writer.size64, writer.high) & amo_halves(waiter.size64, waiter.high)) != 0;
+    logic [1:0] written = writer.chi ? writer.chi_halves : amo_halves(writer.size64, writer.high);
+    return (written & amo_halves(waiter.size64, waiter.high)) != 0;
   endfunction
 
   // wake by a value-changing AMO; choice picks which dropped waiter, if any, took a wake-one
@@ -477,6 +487,7 @@
 
   function automatic int unsigned amo_variants(int unsigned i);
     if (sr_op[i].is_wait) return 2;
+    if (sr_op[i].chi_skip) return 1;
     return (sr_op[i].dropped ? 1 : 0) + 2 * (sr_ghost_ops + 1);
   endfunction
 
@@ -526,6 +537,8 @@
       sr_wl.push_back(i);
       return 1'b1;
     end
+
+    if (op.chi) return chi_step(i, v, s);
 
     // far atomic
     if (op.dropped) begin
@@ -612,13 +625,13 @@
       return;
     end
     while (prefix < sr_final_order.size() && sr_placed[sr_final_order[prefix]]) prefix++;
-    for (int unsigned t = 0; t < NumTiles && eager < 0; t++) begin
+    for (int unsigned t = 0; t < NumSources && eager < 0; t++) begin
       int unsigned i;
       if (sr_tile_next[t] >= sr_tile_list[t].size()) continue;
       i = sr_tile_list[t][sr_tile_next[t]];
       if (sr_need[i] <= prefix && amo_eager(i, s)) eager = int'(t);
     end
-    for (int unsigned t = 0; t < NumTiles; t++) begin
+    for (int unsigned t = 0; t < NumSources; t++) begin
       int unsigned i;
       if (eager >= 0 && t != eager) continue;
       if (sr_tile_next[t] >= sr_tile_list[t].size()) continue;
@@ -665,7 +678,7 @@
     sr_order_free = 1'b1;
     sr_ecc_free = !amo_ecc_possible.exists(word);
     foreach (starts[k]) if (starts[k].err != 0 || starts[k].armed) sr_ecc_free = 1'b0;
-    for (int unsigned t = 0; t < NumTiles; t++) begin
+    for (int unsigned t = 0; t < NumSources; t++) begin
       sr_tile_list[t].delete();
       sr_tile_next[t] = 0;
     end

@@ -146,6 +146,7 @@ module cmg_ref_model #(
   // range locks and barriers, far atomics and wait-on-address
   `include "cmg_ref_range.svh"
   `include "cmg_ref_amo.svh"
+  `include "cmg_ref_chi.svh"
   `include "cmg_ref_counters.svh"
   `include "cmg_ref_locks.svh"
   `include "cmg_ref_queue.svh"
@@ -620,6 +621,7 @@ module cmg_ref_model #(
   always @(posedge clk_i) begin
     cycle <= cycle + 1;
     if (!rst_ni) begin
+      chi_subsystem_reset();
       reset_all();
       reset_end_cycle <= cycle + 3;
       armed = 1'b1;
@@ -855,6 +857,7 @@ module cmg_ref_model #(
   // every acquire must have been granted exactly once by the end of a test
   function automatic void check_drained();
     amo_drain();
+    chi_drain();
     for (int unsigned t = 0; t < NumTiles; t++) begin
       for (int unsigned w = 0; w < NumWindows; w++) begin
         if (win[t][w].state == WinPending || win[t][w].state == WinLoose) begin

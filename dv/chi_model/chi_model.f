@@ -1,0 +1,4 @@
+rtl/cmg_pkg.sv
++incdir+dv/model
+dv/model/cmg_ref_model.sv
+dv/chi_model/tb_chi_model.sv

@@ -107,9 +107,9 @@ module tb_chi_model;
     return flit;
   endfunction
 
-  function automatic logic [387:0] write_data(logic [11:0] dbid, logic [255:0] data, logic [31:0] be,
-                                              logic [3:0] poison = '0, logic [3:0] opcode = WriteData,
-                                              logic [1:0] err = Ok);
+  function automatic logic [387:0] write_data(logic [11:0] dbid, logic [255:0] data,
+                                              logic [31:0] be, logic [3:0] poison = '0,
+                                              logic [3:0] opcode = WriteData, logic [1:0] err = Ok);
     logic [387:0] flit = '0;
     flit[14:4] = PortNode;
     flit[25:15] = Requester;
@@ -122,11 +122,9 @@ module tb_chi_model;
     return flit;
   endfunction
 
-  function automatic logic [387:0] read_data(logic [47:0] addr, logic [11:0] txn, logic [255:0] data,
-                                             logic [1:0] err, logic [2:0] resp,
-                                             logic [3:0] poison = '0,
-                                             logic [3:0] opcode = CompData,
-                                             logic [1:0] data_id = 2'b01);
+  function automatic logic [387:0] read_data(
+      logic [47:0] addr, logic [11:0] txn, logic [255:0] data, logic [1:0] err, logic [2:0] resp,
+      logic [3:0] poison = '0, logic [3:0] opcode = CompData, logic [1:0] data_id = 2'b01);
     logic [387:0] flit = '0;
     flit[3:0] = Qos;
     flit[14:4] = Requester;
@@ -193,8 +191,8 @@ module tb_chi_model;
     txdat(read_data(addr, txn, old, err, RespI, poison));
   endtask
 
-  task automatic atomic_store(logic [2:0] operation, logic [2:0] size, logic [47:0] addr, bit endian,
-                              logic [255:0] operand, logic [1:0] err = Ok);
+  task automatic atomic_store(logic [2:0] operation, logic [2:0] size, logic [47:0] addr,
+                              bit endian, logic [255:0] operand, logic [1:0] err = Ok);
     logic [11:0] txn = take_txn();
     rxreq(request(AtomicStore | operation, size, addr, txn, endian));
     txrsp(response(DbidResp, txn, 12'd0));
@@ -226,15 +224,23 @@ module tb_chi_model;
     if (!u_model.amo_value(sync_addr, value)) begin
       u_model.fail($sformatf("bench: word %0h not known to the model", sync_addr));
     end else if (value != expected) begin
-      u_model.fail($sformatf("bench: word %0h is %0h in the model, expected %0h", sync_addr, value,
-                             expected));
+      u_model.fail($sformatf(
+                   "bench: word %0h is %0h in the model, expected %0h", sync_addr, value, expected
+                   ));
     end
   endtask
 
   task automatic apb_write(logic [11:0] addr, logic [31:0] data);
     @(negedge clk);
-    apb_req = '{paddr: addr, pprot: 3'b000, psel: 1'b1, penable: 1'b1, pwrite: 1'b1, pwdata: data,
-                pstrb: 4'hf};
+    apb_req = '{
+        paddr: addr,
+        pprot: 3'b000,
+        psel: 1'b1,
+        penable: 1'b1,
+        pwrite: 1'b1,
+        pwdata: data,
+        pstrb: 4'hf
+    };
     apb_rsp = '{pready: 1'b1, prdata: '0, pslverr: 1'b0};
     @(negedge clk);
     apb_req = '0;
@@ -244,21 +250,21 @@ module tb_chi_model;
   // C2 of the design review: big-endian ADD reads both numbers with the first byte on top
   task automatic test_endian();
     write_partial(3'd2, 48'h100, lanes(48'h100, 64'hFF00_0000), enables(48'h100, 4));
-    atomic_load(AtomicLoad | Add, 3'd2, 48'h100, 1'b1, lanes(48'h100, 64'h0100_0000),
-                lanes(48'h100, 64'hFF00_0000));
+    atomic_load(AtomicLoad | Add, 3'd2, 48'h100, 1'b1, lanes(48'h100, 64'h0100_0000), lanes(
+                48'h100, 64'hFF00_0000));
     read(3'd2, 48'h100, lanes(48'h100, wrong ? 64'hFF00_0001 : 64'h0001_0000));
     expect_word(17'h100, 64'h0001_0000);
 
     // the same bytes little-endian give 00 00 00 00
     write_partial(3'd2, 48'h108, lanes(48'h108, 64'hFF00_0000), enables(48'h108, 4));
-    atomic_load(AtomicLoad | Add, 3'd2, 48'h108, 1'b0, lanes(48'h108, 64'h0100_0000),
-                lanes(48'h108, 64'hFF00_0000));
+    atomic_load(AtomicLoad | Add, 3'd2, 48'h108, 1'b0, lanes(48'h108, 64'h0100_0000), lanes(
+                48'h108, 64'hFF00_0000));
     read(3'd3, 48'h108, lanes(48'h108, 64'h0));
 
     // big-endian signed max on the high half: 80 00 00 00 is negative, 00 00 00 01 wins
     write_partial(3'd3, 48'h110, lanes(48'h110, 64'h0000_0080_0000_0000), enables(48'h110, 8));
-    atomic_load(AtomicLoad | Smax, 3'd2, 48'h114, 1'b1, lanes(48'h114, 64'h0100_0000),
-                lanes(48'h114, 64'h0000_0080));
+    atomic_load(AtomicLoad | Smax, 3'd2, 48'h114, 1'b1, lanes(48'h114, 64'h0100_0000), lanes(
+                48'h114, 64'h0000_0080));
     read(3'd3, 48'h110, lanes(48'h110, 64'h0100_0000_0000_0000));
 
     // big-endian unsigned min over 8 bytes: 00 .. 00 02 against 01 00 .. 00
@@ -267,8 +273,8 @@ module tb_chi_model;
     read(3'd0, 48'h11B, lanes(48'h118, 64'h0200_0000_0000_0000));
 
     // a big-endian swap stores the bytes as given
-    atomic_load(AtomicSwap, 3'd2, 48'h118, 1'b1, lanes(48'h118, 64'h4433_2211),
-                lanes(48'h118, 64'h0));
+    atomic_load(AtomicSwap, 3'd2, 48'h118, 1'b1, lanes(48'h118, 64'h4433_2211), lanes(48'h118, 64'h0
+                ));
     read(3'd3, 48'h118, lanes(48'h118, 64'h0200_0000_4433_2211));
   endtask
 
@@ -277,20 +283,20 @@ module tb_chi_model;
     // word 0x100 through AtomicLoad
     write_partial(3'd3, 48'h100, lanes(48'h100, 64'hFEDC_BA98_7654_3210), '1);
     read(3'd0, 48'h103, lanes(48'h100, 64'hFEDC_BA98_7654_3210));
-    atomic_load(AtomicLoad | Add, 3'd3, 48'h100, 1'b0, lanes(48'h100, 64'h1),
-                lanes(48'h100, 64'hFEDC_BA98_7654_3210));
-    atomic_load(AtomicLoad | Clr, 3'd2, 48'h104, 1'b0, lanes(48'h104, 64'hF0),
-                lanes(48'h104, 64'hFEDC_BA98));
-    atomic_load(AtomicLoad | Eor, 3'd2, 48'h100, 1'b0, lanes(48'h100, 64'hFFFF_0000),
-                lanes(48'h100, 64'h7654_3211));
+    atomic_load(AtomicLoad | Add, 3'd3, 48'h100, 1'b0, lanes(48'h100, 64'h1), lanes(
+                48'h100, 64'hFEDC_BA98_7654_3210));
+    atomic_load(AtomicLoad | Clr, 3'd2, 48'h104, 1'b0, lanes(48'h104, 64'hF0), lanes(
+                48'h104, 64'hFEDC_BA98));
+    atomic_load(AtomicLoad | Eor, 3'd2, 48'h100, 1'b0, lanes(48'h100, 64'hFFFF_0000), lanes(
+                48'h100, 64'h7654_3211));
     atomic_load(AtomicLoad | Set, 3'd3, 48'h100, 1'b0, lanes(48'h100, 64'h0100_0000_0000_0000),
                 lanes(48'h100, 64'hFEDC_BA08_89AB_3211));
-    atomic_load(AtomicLoad | Smax, 3'd2, 48'h100, 1'b0, lanes(48'h100, 64'h5),
-                lanes(48'h100, 64'h89AB_3211));
-    atomic_load(AtomicLoad | Smin, 3'd2, 48'h104, 1'b0, lanes(48'h104, 64'h1),
-                lanes(48'h104, 64'hFFDC_BA08));
-    atomic_load(AtomicLoad | Umax, 3'd2, 48'h104, 1'b0, lanes(48'h104, 64'hFFFF_FFFF),
-                lanes(48'h104, 64'hFFDC_BA08));
+    atomic_load(AtomicLoad | Smax, 3'd2, 48'h100, 1'b0, lanes(48'h100, 64'h5), lanes(
+                48'h100, 64'h89AB_3211));
+    atomic_load(AtomicLoad | Smin, 3'd2, 48'h104, 1'b0, lanes(48'h104, 64'h1), lanes(
+                48'h104, 64'hFFDC_BA08));
+    atomic_load(AtomicLoad | Umax, 3'd2, 48'h104, 1'b0, lanes(48'h104, 64'hFFFF_FFFF), lanes(
+                48'h104, 64'hFFDC_BA08));
     atomic_load(AtomicLoad | Umin, 3'd3, 48'h100, 1'b0, lanes(48'h100, 64'h0000_0001_0000_0000),
                 lanes(48'h100, wrong ? 64'hFFFF_FFFF_0000_0006 : 64'hFFFF_FFFF_0000_0005));
     read(3'd2, 48'h104, lanes(48'h100, 64'h0000_0001_0000_0000));
@@ -308,21 +314,21 @@ module tb_chi_model;
     read(3'd3, 48'h108, lanes(48'h108, 64'h0000_0007_0000_0010));
 
     // word 0x110 through swap and compare
-    atomic_load(AtomicSwap, 3'd2, 48'h110, 1'b0, lanes(48'h110, 64'hAABB_CCDD), lanes(48'h110, 64'h0));
-    atomic_load(AtomicSwap, 3'd3, 48'h110, 1'b0, lanes(48'h110, 64'h1122_3344_5566_7788),
-                lanes(48'h110, 64'hAABB_CCDD));
-    atomic_load(AtomicCompare, 3'd3, 48'h114, 1'b0, lanes(48'h110, 64'h1122_3344_9999_9999),
-                lanes(48'h114, 64'h1122_3344));
-    atomic_load(AtomicCompare, 3'd3, 48'h110, 1'b0, lanes(48'h110, 64'h1234_5678_0000_0000),
-                lanes(48'h110, 64'h5566_7788));
-    atomic_load(AtomicCompare, 3'd4, 48'h110, 1'b0,
-                lanes(48'h110, 64'h9999_9999_5566_7788) | lanes(48'h118, 64'h0123_4567_89AB_CDEF),
-                lanes(48'h110, 64'h9999_9999_5566_7788));
+    atomic_load(AtomicSwap, 3'd2, 48'h110, 1'b0, lanes(48'h110, 64'hAABB_CCDD), lanes(48'h110, 64'h0
+                ));
+    atomic_load(AtomicSwap, 3'd3, 48'h110, 1'b0, lanes(48'h110, 64'h1122_3344_5566_7788), lanes(
+                48'h110, 64'hAABB_CCDD));
+    atomic_load(AtomicCompare, 3'd3, 48'h114, 1'b0, lanes(48'h110, 64'h1122_3344_9999_9999), lanes(
+                48'h114, 64'h1122_3344));
+    atomic_load(AtomicCompare, 3'd3, 48'h110, 1'b0, lanes(48'h110, 64'h1234_5678_0000_0000), lanes(
+                48'h110, 64'h5566_7788));
+    atomic_load(AtomicCompare, 3'd4, 48'h110, 1'b0, lanes(48'h110, 64'h9999_9999_5566_7788) | lanes(
+                48'h118, 64'h0123_4567_89AB_CDEF), lanes(48'h110, 64'h9999_9999_5566_7788));
     read(3'd1, 48'h116, lanes(48'h110, 64'h0123_4567_89AB_CDEF));
 
     // bytes 1 to 3 enabled, byte 4 enabled outside the window and ignored
-    write_partial(3'd2, 48'h111, lanes(48'h110, 64'h0000_0055_CCBB_AA00),
-                  enables(48'h111, 3) | enables(48'h114, 1));
+    write_partial(3'd2, 48'h111, lanes(48'h110, 64'h0000_0055_CCBB_AA00), enables(48'h111, 3
+                  ) | enables(48'h114, 1));
     read(3'd3, 48'h110, lanes(48'h110, 64'h0123_4567_CCBB_AAEF));
     expect_word(17'h110, 64'h0123_4567_CCBB_AAEF);
   endtask
@@ -474,7 +480,7 @@ module tb_chi_model;
     rxdat(write_data(12'd0, lanes(48'h600, 64'h1), '1));
     @(negedge clk);
     rst_n = 1'b0;
-    txn = take_txn();
+    txn   = take_txn();
     rxreq(request(ReadNoSnp, 3'd3, 48'h600, txn));
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -483,6 +489,59 @@ module tb_chi_model;
     txdat(read_data(48'h600, txn, '0, wrong ? Ok : Nderr, RespUc));
     repeat (4) @(negedge clk);
     read(3'd3, 48'h600, lanes(48'h600, 64'h0));
+  endtask
+
+  // tile launches go straight to the model's launch, as its AXI monitor would pass them
+  function automatic logic [63:0] command(logic [16:0] sync_addr, logic [3:0] opcode, bit size64,
+                                          logic [1:0] wake);
+    logic [63:0] data = '0;
+    data[16:0] = sync_addr;
+    data[CmdAmoOpLsb+:4] = opcode;
+    data[CmdSizeBit] = size64;
+    data[CmdWakeLsb+:2] = wake;
+    return data;
+  endfunction
+
+  // a CHI write wakes a tile waiting on the word by the alias of its address
+  task automatic test_wake();
+    @(negedge clk);
+    void'(u_model.launch(0, 0, WinWaitAddr, command(17'h700, 4'd0, 1'b1, WakeNone)));
+    repeat (2) @(negedge clk);
+    write_partial(3'd0, wrong && variant == 0 ? 48'h0_0702 : 48'h2_0702, lanes(48'h700, 64'h55_0000
+                  ), enables(48'h702, 1));
+    @(negedge clk);
+    u_model.amo_observe(0, 0, StOk);
+
+    // a wake-all CHI atomic on the low half leaves a waiter on the high half, which the tile
+    // AMO then wakes
+    @(negedge clk);
+    void'(u_model.launch(1, 0, WinWaitAddr, command(17'h70C, 4'd0, 1'b0, WakeNone)));
+    repeat (2) @(negedge clk);
+    atomic_store(Add, 3'd2, 48'h4_0708, 1'b0, lanes(48'h708, 64'h1));
+    @(negedge clk);
+    if (wrong && variant == 1) u_model.amo_observe(1, 0, StOk);
+    u_model.arg[2][0][0] = 64'h1;
+    void'(u_model.launch(2, 0, WinAmo, command(17'h70C, AmoAdd, 1'b0, WakeAll)));
+    @(negedge clk);
+    u_model.amo_observe(2, 0, StOk);
+    if (!(wrong && variant == 1)) u_model.amo_observe(1, 0, StOk);
+  endtask
+
+  // a tile AMO and a CHI atomic on one word may go in either order
+  task automatic test_race();
+    logic [11:0] txn = take_txn();
+    u_model.arg[3][0][0] = 64'h1;
+    rxreq(request(AtomicLoad | Add, 3'd3, 48'h800, txn));
+    void'(u_model.launch(3, 0, WinAmo, command(17'h800, AmoAdd, 1'b1, WakeNone)));
+    txrsp(response(DbidResp, txn, 12'd0));
+    rxdat(write_data(12'd0, lanes(48'h800, 64'h2), '1));
+    txdat(read_data(48'h800, txn, lanes(48'h800, variant == 1 || wrong ? 64'h0 : 64'h1), Ok, RespI
+          ));
+    @(negedge clk);
+    u_model.amo_observe(3, 0, StOk);
+    @(negedge clk);
+    u_model.amo_result_read(3, 0, variant == 1 ? 64'h2 : 64'h0, u_model.cycle);
+    read(3'd3, 48'h800, lanes(48'h800, 64'h3));
   endtask
 
   initial begin
@@ -510,6 +569,8 @@ module tb_chi_model;
       "order": test_order();
       "port_reset": test_port_reset();
       "subsystem_reset": test_subsystem_reset();
+      "wake": test_wake();
+      "race": test_race();
       default: u_model.fail($sformatf("bench: unknown test '%s'", test_name));
     endcase
 

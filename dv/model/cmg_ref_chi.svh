@@ -536,8 +536,9 @@
       chi_check(err == ChiOk, $sformatf("%s completion RespErr %0d, expected OK", name, err));
       ChiEndRefused, ChiEndPoisoned, ChiEndResetError:
       chi_check(err == ChiNderr, $sformatf("%s completion RespErr %0d, expected NDERR", name, err));
+      // a normal completion from before the reset can carry the word's own error
       ChiEndResetEither:
-      chi_check(err == ChiOk || err == ChiNderr, $sformatf(
+      chi_check(err == ChiOk || err == ChiNderr || err == word_error, $sformatf(
                 "%s completion RespErr %0d after rst_ni", name, err));
       default: begin
         if (!amo_ops.exists(id)) return;

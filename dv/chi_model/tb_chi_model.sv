@@ -527,20 +527,25 @@ module tb_chi_model;
     if (!(wrong && variant == 1)) u_model.amo_observe(1, 0, StOk);
   endtask
 
-  // a tile AMO and a CHI atomic on one word may go in either order
+  // A tile AMO and a CHI atomic on one word may go in either order, unless the tile launches
+  // after the CHI completion (variants 2 and 3).
   task automatic test_race();
     logic [11:0] txn = take_txn();
+    bit tile_first = variant == 0 || variant == 2;
+    bit late = variant >= 2;
+    logic [63:0] chi_old = tile_first && !(wrong && variant == 0) ? 64'h1 : 64'h0;
     u_model.arg[3][0][0] = 64'h1;
     rxreq(request(AtomicLoad | Add, 3'd3, 48'h800, txn));
-    void'(u_model.launch(3, 0, WinAmo, command(17'h800, AmoAdd, 1'b1, WakeNone)));
+    if (!late) void'(u_model.launch(3, 0, WinAmo, command(17'h800, AmoAdd, 1'b1, WakeNone)));
     txrsp(response(DbidResp, txn, 12'd0));
     rxdat(write_data(12'd0, lanes(48'h800, 64'h2), '1));
-    txdat(read_data(48'h800, txn, lanes(48'h800, variant == 1 || wrong ? 64'h0 : 64'h1), Ok, RespI
-          ));
+    txdat(read_data(48'h800, txn, lanes(48'h800, chi_old), Ok, RespI));
+    @(negedge clk);
+    if (late) void'(u_model.launch(3, 0, WinAmo, command(17'h800, AmoAdd, 1'b1, WakeNone)));
     @(negedge clk);
     u_model.amo_observe(3, 0, StOk);
     @(negedge clk);
-    u_model.amo_result_read(3, 0, variant == 1 ? 64'h2 : 64'h0, u_model.cycle);
+    u_model.amo_result_read(3, 0, tile_first ? 64'h0 : 64'h2, u_model.cycle);
     read(3'd3, 48'h800, lanes(48'h800, 64'h3));
   endtask
 

@@ -278,6 +278,35 @@ module tb_chi_model;
     read(3'd3, 48'h118, lanes(48'h118, 64'h0200_0000_4433_2211));
   endtask
 
+  // Big-endian arithmetic at both sizes. Memory 00 .. 00 FF and operand 80 00 .. 00 01 give
+  // different results in the two endians for every operation.
+  task automatic test_endian_all();
+    logic [2:0] operations[5] = '{Add, Smax, Smin, Umax, Umin};
+    logic [63:0] small_results[5] = '{
+        64'h0001_0080,
+        64'hFF00_0000,
+        64'h0100_0080,
+        64'h0100_0080,
+        64'hFF00_0000
+    };
+    logic [63:0] large_results[5] = '{
+        64'h0001_0000_0000_0080,
+        64'hFF00_0000_0000_0000,
+        64'h0100_0000_0000_0080,
+        64'h0100_0000_0000_0080,
+        64'hFF00_0000_0000_0000
+    };
+    foreach (operations[k]) begin
+      write_partial(3'd2, 48'h908, lanes(48'h908, 64'hFF00_0000), enables(48'h908, 4));
+      atomic_load(AtomicLoad | operations[k], 3'd2, 48'h908, 1'b1, lanes(48'h908, 64'h0100_0080),
+                  lanes(48'h908, 64'hFF00_0000));
+      read(3'd2, 48'h908, lanes(48'h908, wrong && k == 1 ? 64'h0100_0080 : small_results[k]));
+      write_partial(3'd3, 48'h900, lanes(48'h900, 64'hFF00_0000_0000_0000), '1);
+      atomic_store(operations[k], 3'd3, 48'h900, 1'b1, lanes(48'h900, 64'h0100_0000_0000_0080));
+      read(3'd3, 48'h900, lanes(48'h900, large_results[k]));
+    end
+  endtask
+
   // every opcode that executes, once, on words of slice 0
   task automatic test_ops();
     // word 0x100 through AtomicLoad
@@ -569,6 +598,7 @@ module tb_chi_model;
     case (test_name)
       "endian": test_endian();
       "ops": test_ops();
+      "endian_all": test_endian_all();
       "refusals": test_refusals();
       "poison": test_poison();
       "order": test_order();

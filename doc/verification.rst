@@ -1556,6 +1556,21 @@ review rows C1 to C6) are not written.
        in reverse order, a full tracker, the drain after chi_rst_ni, rst_ni
        and chi_rst_ni alone with a flit in the first cycle after each, 2,000
        random requests, and the rates at a turnaround of 4.
+   * - amo (5 new tests)
+     - amo_store_masked (every single-byte mask, each half, all, none and
+       random masks, and a store that changes only unmasked bytes and must
+       not wake), amo_endian (every arithmetic operation in both endians at 4
+       bytes in both halves and at 8 bytes, with the worked example of review
+       row C2), amo_chi_mixed and amo_reduced_chi_mixed (CHI answers leaving
+       on their own output while mesh answers are stalled) and amo_chi_ecc,
+       against a byte-level model of the CHI operations in the bench.
+   * - chi_model (26 tests)
+     - the reference model's CHI operations (``dv/model/cmg_ref_chi.svh``)
+       driven by hand-written flit sequences whose expected values come from
+       the specification: every opcode, every refusal, poison, both endians,
+       two writes to one word in request order, wake by alias, races with a
+       tile AMO and both resets. Each ``_wrong`` test plants a wrong answer
+       and passes only if the model reports it.
    * - chi_link proof
      - ``dv/formal/chi_link/chi_link.sby`` proves by k-induction (depth 6)
        with a partner harness that credit counts stay within 0 to 15, that

@@ -115,9 +115,12 @@ by a Murphi model of the port and its partner. Its link layer
 (`cmg_chi_link`) and port (`cmg_chi_port`, with the link in
 `cmg_chi_port_top`) are written and tested as units, on benches of their own
 with a CHI partner model (`dv/bfm/cmg_chi_partner.sv`), a k-induction proof
-of the link and seven planted faults. No build contains them yet, because
-the AMO unit, the slice and the top have not been changed for them (see the
-known issues).
+of the link and seven planted faults. The AMO unit has its CHI changes (the
+masked store, the Endian reversal and an answer output for CHI operations,
+not yet connected), and the reference model takes CHI operations, checked by
+a bench of its own. No build contains a CHI port yet, because the slice and
+the top have not been changed for it (see the known issues). These CHI
+changes came after the v1.1 tag.
 
 ## Running
 
@@ -384,7 +387,8 @@ failing CI.
 | interrupt status bit 1 | behaviour to note | the error bit is set in every cycle the error log is non-empty, so writing 1 clears it only once the log is empty |
 | v1.1 layouts and synthesis | not finished | `make pnr PNR_UNIT=cmg_qlock_home` on this RTL maps the home to 15,901 cells and 12 macros and meets setup after global route with +78.8 ps, on the path from the bypass select of the decide stage into the response queue (release 1.0: 7,888 cells, +532.8 ps after routing). Its detailed route was ended twice by the out-of-memory killer while test builds shared the machine, and a third run from the global-route result had not finished at landing. The tile agent was not laid out on this RTL, and `make synth` of both builds was not rerun |
 | qlock_home proof | bounded | the proof of both modes does not close by k-induction, so make formal checks it to 11 steps from reset (bitwuzla). The counterexamples to induction that remain are about queue order, a writer placed against closures whose ACTIVE(k, W) the home has not yet taken, and closing them needs ranks for groups and closing writers in the harness. Two of the eight cover points (an ACTIVE(open) with group size 0, and two closures pending at once) are first reached at steps 13 and 15, beyond the proof's depth, and their cover run (`dv/formal/qlock/qlock_cover_deep.sby`, 652 s) is not in make formal. The other six are in make formal as qlock_home_cover |
-| CHI completer port | not in the builds | the AMO unit's masked store, Endian reversal and CHI answer output, the slice's arbiter and drain count, the top-level ports, the CSR counters and the register header are not written, so neither build has a CHI port, no top-level CHI test exists and the bounds of the port are measured only on its unit bench (chi_port_opcodes, chi_port_throughput). The Murphi model's fault traces in `dv/tests/cases/murphi/chi/` have no top-level replay yet. The port was not laid out. `syn/run_synth.sh cmg_chi_port_top` (run with the CHI files added to a copy's file list) gives 82,330 cells after floorplan, past the 40,000 that a layout takes whole, and +4.8 ps setup at the slow corner on a path straight from the AMO answer input to the error-log valid output, which the integration must register |
+| CHI completer port | not in the builds | the slice's arbiter and drain count, the connection of the AMO unit's CHI answer output, the top-level ports, the CSR counters, the CHI error-log codes and the register header are not written, so neither build has a CHI port, no top-level CHI test exists and the bounds of the port are measured only on its unit bench (chi_port_opcodes, chi_port_throughput). The Murphi model's fault traces in `dv/tests/cases/murphi/chi/` have no top-level replay yet. The port was not laid out. `syn/run_synth.sh cmg_chi_port_top` (run with the CHI files added to a copy's file list) gives 82,330 cells after floorplan, past the 40,000 that a layout takes whole, and +4.8 ps setup at the slow corner on a path straight from the AMO answer input to the error-log valid output, which the integration must register |
+| AMO unit after v1.1 | not laid out | cmg_amo_unit and cmg_amo_alu changed for the CHI port after the v1.1 tag (a 181-bit request struct, the masked store and the Endian reversal), and their layout row is release 1.0's. `syn/run_synth.sh cmg_amo_unit` on the changed RTL gives 15,746 cells and +1,033.1 ps between registers, from the decide stage's opcode through the ALU to the waiter operation, against +1,145.9 ps before |
 | csr mutant row | not drawn | the lines of cmg_csr changed for the two counters are case items and strobe assignments that no operator of the draw list alters, so the planned csr row has no line |
 
 Weaknesses found by reading or by the benches, not yet covered:

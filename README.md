@@ -145,8 +145,8 @@ any missing tool (ccache among them). It runs the three steps in that order,
 with the parts of each side by side so that every timed run has a core of its
 own, keeps a compiler cache for the mutant copies in a temporary folder, and
 ends with the CPU time of each step, the wall time, the core count and the
-total CPU time. The last run used 6,608 s of CPU (110 minutes, see the
-results below), so on 2 cores it needs at least 55 minutes.
+total CPU time. The last run used 6,498 s of CPU (108 minutes, see the
+results below), so on 2 cores it needs at least 54 minutes.
 
 ## Measured results
 
@@ -185,10 +185,10 @@ limits are the interface specification's.
 | Murphi message model, shared and exclusive modes (3 tiles, 2 locks, 3 acquires, and 4 tiles on 1 lock) | no violation | 385,051 and 243,405 states, no violation. Exclusive-only at the release 1.0 bounds: 558,173 states. The reference design's release rule fails in 7 steps, and each of 4 planted protocol faults fails | make model |
 | Murphi model of the CHI port and its partner (2 or 3 requests, a tile operation, link deactivation, rst_ni and chi_rst_ni) | no violation | 2,920,303, 4,661,004 and 3,970,877 states in three configurations, no violation, and each of 6 planted faults fails within 19 steps | make model |
 | Murphi home pipeline model, both modes | no violation | 945,655 states, no violation, and each of 13 planted bypass and decision faults fails within 10 cycles | make model |
-| formal proofs | ordering, exclusive ownership, nothing lost or duplicated, a bounded proof with its depth | 17 runs pass, 9 proofs by k-induction (router credit loop, buffer order, arbiter, switch, barrier releases, AMO serial order, the waiter's answers and wake order with a 4-entry table, and the CHI link layer's credits and flits), the queue-lock home in both modes bounded at 11 steps, the range home's three properties bounded at 16, 14 and 15 cycles, and 4 cover runs. They took 435 s of CPU in all in the CI run below, the longest 133 s | make formal |
-| RTL line and branch coverage | 90% and 90% | 99.3% of lines (3,692 of 3,717 line points) and 98.9% of branches (1,383 of 1,398) over the whole suite with no exclusion, and all 347 cover points hit | make coverage |
+| formal proofs | ordering, exclusive ownership, nothing lost or duplicated, a bounded proof with its depth | 17 runs pass, 9 proofs by k-induction (router credit loop, buffer order, arbiter, switch, barrier releases, AMO serial order, the waiter's answers and wake order with a 4-entry table, and the CHI link layer's credits and flits), the queue-lock home in both modes bounded at 11 steps, the range home's three properties bounded at 16, 14 and 15 cycles, and 4 cover runs. They took 431 s of CPU in all in the CI run below, the longest 133 s | make formal |
+| RTL line and branch coverage | 90% and 90% | 99.3% of lines (3,729 of 3,754 line points) and 98.9% of branches (1,398 of 1,413) over the whole suite with no exclusion, and all 347 cover points hit | make coverage |
 | planted faults | 30 drawn across the units, then rows drawn from the lines each feature changed, survivors proved or at most two waived | 43 rows: 39 killed, 3 proved equivalent (M18 and M12 by eqy, M07 by a SymbiYosys miter from reset), 1 waived (M29). Rows M31 to M39 were drawn from the lines changed for shared and exclusive locks, M40 to M42 from the CHI link layer and M43 to M46 from the CHI port, and all are killed. M14 to M16 left the table with their lines | make mutants, dv/csr/m18_eqy.sh, dv/formal/mutants/m07_equiv.sh, dv/formal/mutants/m12_eqy.sh |
-| CI run, `.ci/run` on a clean clone with an empty HOME | aim at half an hour, and at most 150 minutes of CPU so that a 2-core machine ends inside the 120-minute limit | 1,537 s (25 minutes) wall and 6,608 s (110 minutes) of CPU on 8 cores, every check passing (361 tests, 17 formal runs, coverage, 39 mutants killed and 3 proved, M29 waived). CPU by step: builds 3,522 s (top_large 1,511 s), tests 957 s, mutants 1,022 s, elab 413 s, formal 448 s, lint 244 s. A layout shared the machine throughout | .ci/run |
+| CI run, `.ci/run` on a clean clone with an empty HOME | aim at half an hour, and at most 150 minutes of CPU so that a 2-core machine ends inside the 120-minute limit | 1,179 s (19 minutes) wall and 6,498 s (108 minutes) of CPU on 8 cores, every check passing (392 tests, 17 formal runs, coverage, 39 mutants killed and 3 proved, M29 waived). CPU by step: builds 3,377 s (top_large 1,467 s), tests 949 s, mutants 1,099 s, elab 402 s, formal 448 s, lint 222 s | .ci/run |
 
 Shared and exclusive queue locks changed cmg_qlock_home (a 96-bit way, so 12
 macros instead of 8, and a decide stage of its own), the tile agent's NEXT

@@ -275,7 +275,7 @@ no logic cell in its 2 um halo.
 | cmg_noc_router | whole | 41,711 | 6,173.9 | +504.8 | +25.4 | +1,027.4 | +17.0 | 0 | 0 | met |
 | cmg_barrier | whole, 2 macros | 19,584 | 2,997.2 | +170.8 | +10.5 | +827.6 | +6.9 | 0 | 0 | met |
 | cmg_tile_agent | whole | 52,927 | 6,785.4 | +10.9 | +13.4 | +302.8 | +16.3 | 0 | 0 | met |
-| cmg_amo_unit | whole, 18 macros | 15,252 | 6,953.8 | +354.6 | +8.0 | +412.9 | +7.3 | 0 | 0 | met |
+| cmg_amo_unit | whole, 18 macros | 16,117 | 7,064.4 | +365.1 | +19.5 | +419.7 | +9.6 | 0 | 0 | met |
 | cmg_waiter | whole, CmgCfgReduced | 25,053 | 3,488.9 | +812.9 | +16.8 | +1,139.0 | +14.5 | 0 | 0 | met |
 | cmg_range_home | whole, CmgCfgReduced | 36,161 | 5,000.3 | +353.4 | +20.1 | +928.6 | +14.6 | 0 | 0 | met |
 
@@ -303,7 +303,14 @@ runs from the decide stage's bypass select into the response queue, and that
 of the tile agent from tile_clear_i through the launch into the NEXT
 registers, as in synthesis.
 
-The rows of cmg_range_home, cmg_amo_unit, cmg_waiter, cmg_barrier and
+The cmg_amo_unit row comes from `make pnr PNR_UNIT=cmg_amo_unit` with 8
+threads on this tree's RTL, which has the AMO unit's CHI changes (the
+181-bit request struct, the masked store, the Endian reversal and the CHI
+answer output). It took 18
+minutes, its detailed route 10 minutes at 10.1 GB, and its worst setup path
+runs from wait_room_i to req_ready_o, as in release 1.0.
+
+The rows of cmg_range_home, cmg_waiter, cmg_barrier and
 cmg_recovery_log come from release 1.0's runs. Their source files did not
 change for release 1.1, and the package change that reaches them is the two
 new event bits, which they drive to zero. The range home's detailed route
@@ -385,10 +392,8 @@ failing CI.
 | model_read_racing_relaunch | model weakness | when a window is launched again before the B of its earlier launch, the reference model keeps only the state before the last launch, so it can reject a value from an earlier state or take an ambiguous value as the last launch's outcome. No test presents such writes. Found by reading the model |
 | model_read_racing_writes | model weakness | with two writes to one window open at once, the reference model ends the race of an ARG0, ARG1 or STATUS read at the first B, so a read between the two B responses that shows the older value fails. No test presents such writes. Found by reading the model |
 | interrupt status bit 1 | behaviour to note | the error bit is set in every cycle the error log is non-empty, so writing 1 clears it only once the log is empty |
-| v1.1 layouts and synthesis | not finished | `make pnr PNR_UNIT=cmg_qlock_home` on this RTL maps the home to 15,901 cells and 12 macros and meets setup after global route with +78.8 ps, on the path from the bypass select of the decide stage into the response queue (release 1.0: 7,888 cells, +532.8 ps after routing). Its detailed route was ended twice by the out-of-memory killer while test builds shared the machine, and a third run from the global-route result had not finished at landing. The tile agent was not laid out on this RTL, and `make synth` of both builds was not rerun |
 | qlock_home proof | bounded | the proof of both modes does not close by k-induction, so make formal checks it to 11 steps from reset (bitwuzla). The counterexamples to induction that remain are about queue order, a writer placed against closures whose ACTIVE(k, W) the home has not yet taken, and closing them needs ranks for groups and closing writers in the harness. Two of the eight cover points (an ACTIVE(open) with group size 0, and two closures pending at once) are first reached at steps 13 and 15, beyond the proof's depth, and their cover run (`dv/formal/qlock/qlock_cover_deep.sby`, 652 s) is not in make formal. The other six are in make formal as qlock_home_cover |
 | CHI completer port | not in the builds | the slice's arbiter and drain count, the connection of the AMO unit's CHI answer output, the top-level ports, the CSR counters, the CHI error-log codes and the register header are not written, so neither build has a CHI port, no top-level CHI test exists and the bounds of the port are measured only on its unit bench (chi_port_opcodes, chi_port_throughput). The Murphi model's fault traces in `dv/tests/cases/murphi/chi/` have no top-level replay yet. The port was not laid out. `syn/run_synth.sh cmg_chi_port_top` (run with the CHI files added to a copy's file list) gives 82,330 cells after floorplan, past the 40,000 that a layout takes whole, and +4.8 ps setup at the slow corner on a path straight from the AMO answer input to the error-log valid output, which the integration must register |
-| AMO unit after v1.1 | not laid out | cmg_amo_unit and cmg_amo_alu changed for the CHI port after the v1.1 tag (a 181-bit request struct, the masked store and the Endian reversal), and their layout row is release 1.0's. `syn/run_synth.sh cmg_amo_unit` on the changed RTL gives 15,746 cells and +1,033.1 ps between registers, from the decide stage's opcode through the ALU to the waiter operation, against +1,145.9 ps before |
 | csr mutant row | not drawn | the lines of cmg_csr changed for the two counters are case items and strobe assignments that no operator of the draw list alters, so the planned csr row has no line |
 
 Weaknesses found by reading or by the benches, not yet covered:

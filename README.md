@@ -393,7 +393,7 @@ failing CI.
 | model_read_racing_writes | model weakness | with two writes to one window open at once, the reference model ends the race of an ARG0, ARG1 or STATUS read at the first B, so a read between the two B responses that shows the older value fails. No test presents such writes. Found by reading the model |
 | interrupt status bit 1 | behaviour to note | the error bit is set in every cycle the error log is non-empty, so writing 1 clears it only once the log is empty |
 | qlock_home proof | bounded | the proof of both modes does not close by k-induction, so make formal checks it to 11 steps from reset (bitwuzla). The counterexamples to induction that remain are about queue order, a writer placed against closures whose ACTIVE(k, W) the home has not yet taken, and closing them needs ranks for groups and closing writers in the harness. Two of the eight cover points (an ACTIVE(open) with group size 0, and two closures pending at once) are first reached at steps 13 and 15, beyond the proof's depth, and their cover run (`dv/formal/qlock/qlock_cover_deep.sby`, 652 s) is not in make formal. The other six are in make formal as qlock_home_cover |
-| CHI completer port | not in the builds | the slice's arbiter and drain count, the connection of the AMO unit's CHI answer output, the top-level ports, the CSR counters, the CHI error-log codes and the register header are not written, so neither build has a CHI port, no top-level CHI test exists and the bounds of the port are measured only on its unit bench (chi_port_opcodes, chi_port_throughput). The Murphi model's fault traces in `dv/tests/cases/murphi/chi/` have no top-level replay yet. The port was not laid out. `syn/run_synth.sh cmg_chi_port_top` (run with the CHI files added to a copy's file list) gives 82,330 cells after floorplan, past the 40,000 that a layout takes whole, and +4.8 ps setup at the slow corner on a path straight from the AMO answer input to the error-log valid output, which the integration must register |
+| CHI completer port | not in the builds | the slice's arbiter and drain count, the connection of the AMO unit's CHI answer output, the top-level ports, the CSR counters, the CHI error-log codes and the register header are not written, so neither build has a CHI port, no top-level CHI test exists and the bounds of the port are measured only on its unit bench (chi_port_opcodes, chi_port_throughput). The Murphi model's fault traces in `dv/tests/cases/murphi/chi/` have no top-level replay yet. The port (link and port together) was laid out whole once, with the flow that make pnr runs for each unit (`syn/orfs/run_pnr.sh <folder> cmg_chi_port_top`, 8 threads), on a copy whose `rtl/cmg.f` lists the CHI files, because make pnr does not list the port until it is in the builds. It misses: 78,722 cells, 10,701.3 um2, setup -101.6 ps at the slow corner with one failing path, from chi_ans_i through the tracker to log_valid_o (a path from input to output under the port budgets of the constraints), hold +6.6 ps, +176.8 / +9.5 ps at the fast corner, 0 DRC, 0 unrouted. Every path between registers meets. The run took 2 hours 14 minutes, its detailed route 38 minutes at a peak of 24.3 GB, which needed a 16 GB swap file beside the 23 GB of memory. The fix is a register on the error-record output inside the port, which also removes the path that synthesis gave +4.8 ps; it is not yet made, so the second attempt has not run |
 | csr mutant row | not drawn | the lines of cmg_csr changed for the two counters are case items and strobe assignments that no operator of the draw list alters, so the planned csr row has no line |
 
 Weaknesses found by reading or by the benches, not yet covered:

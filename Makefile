@@ -181,13 +181,14 @@ gate:
 	bash dv/gate/run.sh $(GATE_SYNTH) $(GATE_MODE) $(GATE_OUT)
 
 # outside CI: stock ASAP7 layout of the distinct units of the small build, one after
-# another, each in $(BUILD)/pnr/<unit>. The waiter and the range home, far past 40,000
-# cells, go at the reduced preset. The tile agent goes whole, about 50,000 cells, because
-# the launch path passes straight through its window unit.
+# another, each in $(BUILD)/pnr/<unit>. The waiter, the range home and the CHI port, far
+# past 40,000 cells, go at the reduced preset. The tile agent goes whole, about 50,000
+# cells, because the launch path passes straight through its window unit.
 PNR_UNITS = cmg_csr cmg_recovery_log cmg_noc_ni cmg_noc_ni_slice cmg_noc_router \
             cmg_tile_agent \
             cmg_slice_dispatch cmg_slice_events cmg_slice_local cmg_slice_merge \
-            cmg_slice_errors cmg_amo_unit cmg_qlock_home cmg_barrier cmg_waiter cmg_range_home
+            cmg_slice_errors cmg_amo_unit cmg_qlock_home cmg_barrier cmg_waiter cmg_range_home \
+            cmg_chi_port_top
 PNR_UNIT ?= $(PNR_UNITS)
 
 PNR_MODULE_cmg_noc_ni_slice = cmg_noc_ni
@@ -196,6 +197,7 @@ PNR_UTILIZATION_cmg_noc_ni = 12
 PNR_UTILIZATION_cmg_slice_events = 30
 PNR_PARAMS_cmg_waiter = Cfg=cmg_pkg::CmgCfgReduced
 PNR_PARAMS_cmg_range_home = Cfg=cmg_pkg::CmgCfgReduced
+PNR_PARAMS_cmg_chi_port_top = Cfg=cmg_pkg::CmgCfgReduced
 
 .PHONY: pnr
 pnr:

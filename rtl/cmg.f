@@ -17,11 +17,20 @@ rtl/cmg_agent_window.sv
 rtl/cmg_recovery.sv
 rtl/cmg_agent_core.sv
 rtl/cmg_tile_agent.sv
+rtl/cmg_chi_pkg.sv
 rtl/cmg_amo_pkg.sv
 rtl/cmg_secded_enc.sv
 rtl/cmg_secded_dec.sv
 rtl/cmg_amo_alu.sv
 rtl/cmg_amo_unit.sv
+rtl/cmg_chi_link_rx.sv
+rtl/cmg_chi_link_tx.sv
+rtl/cmg_chi_link.sv
+rtl/cmg_chi_port_decode.sv
+rtl/cmg_chi_port_tracker.sv
+rtl/cmg_chi_port_respond.sv
+rtl/cmg_chi_port.sv
+rtl/cmg_chi_port_top.sv
 rtl/cmg_barrier.sv
 rtl/cmg_slice_errors.sv
 rtl/cmg_waiter_first.sv

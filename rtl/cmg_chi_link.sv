@@ -1,6 +1,7 @@
 module cmg_chi_link
   import cmg_chi_pkg::*;
 #(
+    parameter int unsigned Entries = ChiTrackerEntries,
     parameter type req_flit_t = cmg_chi_req_flit_t,
     parameter type rsp_flit_t = cmg_chi_rsp_flit_t,
     parameter type dat_flit_t = cmg_chi_dat_flit_t
@@ -54,7 +55,7 @@ module cmg_chi_link
     output logic      rx_sactive_o
 );
 
-  localparam logic [ChiEntryCountW-1:0] TrackerEntries = ChiEntryCountW'(ChiTrackerEntries);
+  localparam logic [ChiEntryCountW-1:0] TrackerEntries = ChiEntryCountW'(Entries);
 
   logic                                     rx_req_q;
   logic                                     rx_ack_q;

@@ -1,11 +1,12 @@
 module cmg_chi_port
   import cmg_chi_pkg::*;
 #(
-    parameter type req_flit_t = cmg_chi_req_flit_t,
-    parameter type rsp_flit_t = cmg_chi_rsp_flit_t,
-    parameter type dat_flit_t = cmg_chi_dat_flit_t,
-    parameter type amo_in_t   = cmg_amo_in_t,
-    parameter type ans_t      = cmg_chi_ans_t
+    parameter int unsigned Entries    = ChiTrackerEntries,
+    parameter type         req_flit_t = cmg_chi_req_flit_t,
+    parameter type         rsp_flit_t = cmg_chi_rsp_flit_t,
+    parameter type         dat_flit_t = cmg_chi_dat_flit_t,
+    parameter type         amo_in_t   = cmg_amo_in_t,
+    parameter type         ans_t      = cmg_chi_ans_t
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -41,27 +42,27 @@ module cmg_chi_port
     output logic                          error_o
 );
 
-  logic                                   rst_active;
-  logic                                   init_done;
-  logic                                   generation_rst_n;
-  logic           [   ChiGenerationW-1:0] generation_q;
-  logic                                   reset_seen_q;
-  logic                                   drain_q;
-  cmg_chi_entry_t                         alloc_entry;
-  logic           [        ChiEntryW-1:0] alloc_index;
-  cmg_chi_entry_t [ChiTrackerEntries-1:0] entries;
-  logic           [ChiTrackerEntries-1:0] early_owed;
-  logic                                   done_valid;
-  cmg_chi_done_t                          done;
-  logic                                   early_sent;
-  logic           [        ChiEntryW-1:0] early_index;
-  logic                                   rsp_release;
-  logic           [        ChiEntryW-1:0] rsp_release_index;
-  logic                                   dat_release;
-  logic           [        ChiEntryW-1:0] dat_release_index;
-  logic                                   busy;
-  logic                                   flits_owed;
-  logic           [   ChiEntryCountW-1:0] free_count;
+  logic                                rst_active;
+  logic                                init_done;
+  logic                                generation_rst_n;
+  logic           [ChiGenerationW-1:0] generation_q;
+  logic                                reset_seen_q;
+  logic                                drain_q;
+  cmg_chi_entry_t                      alloc_entry;
+  logic           [     ChiEntryW-1:0] alloc_index;
+  cmg_chi_entry_t [       Entries-1:0] entries;
+  logic           [       Entries-1:0] early_owed;
+  logic                                done_valid;
+  cmg_chi_done_t                       done;
+  logic                                early_sent;
+  logic           [     ChiEntryW-1:0] early_index;
+  logic                                rsp_release;
+  logic           [     ChiEntryW-1:0] rsp_release_index;
+  logic                                dat_release;
+  logic           [     ChiEntryW-1:0] dat_release_index;
+  logic                                busy;
+  logic                                flits_owed;
+  logic           [ChiEntryCountW-1:0] free_count;
 
   // own synchronizers for the subsystem reset and the end of zeroing
   cmg_sync #(
@@ -120,6 +121,7 @@ module cmg_chi_port
   );
 
   cmg_chi_port_tracker #(
+      .Entries   (Entries),
       .dat_flit_t(dat_flit_t),
       .amo_in_t  (amo_in_t),
       .ans_t     (ans_t)
@@ -157,6 +159,7 @@ module cmg_chi_port
   );
 
   cmg_chi_port_respond #(
+      .Entries   (Entries),
       .rsp_flit_t(rsp_flit_t),
       .dat_flit_t(dat_flit_t)
   ) u_respond (

@@ -1,40 +1,40 @@
 module cmg_chi_port_respond
   import cmg_chi_pkg::*;
 #(
+    parameter int unsigned Entries = ChiTrackerEntries,
     parameter type rsp_flit_t = cmg_chi_rsp_flit_t,
     parameter type dat_flit_t = cmg_chi_dat_flit_t
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic           [       ChiNodeIdW-1:0] node_id_i,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic           [ChiNodeIdW-1:0] node_id_i,
     // tracker
-    input  logic                                   alloc_i,
+    input  logic                            alloc_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cmg_chi_entry_t                         alloc_entry_i,
+    input  cmg_chi_entry_t                  alloc_entry_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic           [        ChiEntryW-1:0] alloc_index_i,
-    input  cmg_chi_entry_t [ChiTrackerEntries-1:0] entries_i,
-    input  logic           [ChiTrackerEntries-1:0] early_owed_i,
-    input  logic                                   done_valid_i,
-    input  cmg_chi_done_t                          done_i,
-    output logic                                   early_sent_o,
-    output logic           [        ChiEntryW-1:0] early_index_o,
-    output logic                                   rsp_release_o,
-    output logic           [        ChiEntryW-1:0] rsp_release_index_o,
-    output logic                                   dat_release_o,
-    output logic           [        ChiEntryW-1:0] dat_release_index_o,
-    output logic                                   error_o,
-    output logic                                   owed_o,
+    input  logic           [ ChiEntryW-1:0] alloc_index_i,
+    input  cmg_chi_entry_t [   Entries-1:0] entries_i,
+    input  logic           [   Entries-1:0] early_owed_i,
+    input  logic                            done_valid_i,
+    input  cmg_chi_done_t                   done_i,
+    output logic                            early_sent_o,
+    output logic           [ ChiEntryW-1:0] early_index_o,
+    output logic                            rsp_release_o,
+    output logic           [ ChiEntryW-1:0] rsp_release_index_o,
+    output logic                            dat_release_o,
+    output logic           [ ChiEntryW-1:0] dat_release_index_o,
+    output logic                            error_o,
+    output logic                            owed_o,
     // link
-    output logic                                   rsp_valid_o,
-    input  logic                                   rsp_ready_i,
-    output rsp_flit_t                              rsp_o,
-    output logic                                   tx_dat_valid_o,
-    input  logic                                   tx_dat_ready_i,
-    output dat_flit_t                              tx_dat_o
+    output logic                            rsp_valid_o,
+    input  logic                            rsp_ready_i,
+    output rsp_flit_t                       rsp_o,
+    output logic                            tx_dat_valid_o,
+    input  logic                            tx_dat_ready_i,
+    output dat_flit_t                       tx_dat_o
 );
 
-  localparam int unsigned Entries = ChiTrackerEntries;
 
   typedef logic [ChiEntryW-1:0] index_t;
 
@@ -44,38 +44,41 @@ module cmg_chi_port_respond
     logic                   report;
   } late_t;
 
-  logic                 early_valid;
-  index_t               early_head;
-  logic                 early_pop;
-  logic                 late_queued;
-  late_t                late_head;
-  logic                 late_valid;
-  logic                 late_pop;
-  logic                 data_queued;
-  cmg_chi_done_t        data_head;
-  logic                 data_valid;
-  logic                 data_pop;
-  logic                 late_push;
-  logic                 data_push;
-  logic                 pick_late;
-  logic                 pick_late_q;
-  logic                 presented_q;
-  logic                 turn_late_q;
-  logic                 rsp_taken;
-  logic                 dat_taken;
-  logic           [2:0] late_sent_q;
-  logic           [2:0] late_left;
-  logic           [2:0] late_now;
-  logic                 late_last;
-  logic                 data_index_q;
-  logic                 data_last;
+  logic                                early_valid;
+  index_t                              early_head;
+  logic                                early_pop;
+  logic                                late_queued;
+  late_t                               late_head;
+  logic                                late_valid;
+  logic                                late_pop;
+  logic                                data_queued;
+  cmg_chi_done_t                       data_head;
+  logic                                data_valid;
+  logic                                data_pop;
+  logic                                late_push;
+  logic                                data_push;
+  logic                                pick_late;
+  logic           [ChiEntryCountW-1:0] errors_now;
+  logic           [ChiEntryCountW-1:0] errors_due;
+  logic           [ChiEntryCountW-1:0] error_backlog_q;
+  logic                                pick_late_q;
+  logic                                presented_q;
+  logic                                turn_late_q;
+  logic                                rsp_taken;
+  logic                                dat_taken;
+  logic           [               2:0] late_sent_q;
+  logic           [               2:0] late_left;
+  logic           [               2:0] late_now;
+  logic                                late_last;
+  logic                                data_index_q;
+  logic                                data_last;
   // entry views, each reading the fields of its own flit
   /* verilator lint_off UNUSEDSIGNAL */
-  cmg_chi_entry_t       early_entry;
-  cmg_chi_entry_t       late_entry;
-  cmg_chi_entry_t       data_entry;
+  cmg_chi_entry_t                      early_entry;
+  cmg_chi_entry_t                      late_entry;
+  cmg_chi_entry_t                      data_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [2:0] room;
+  logic           [               2:0] room;
 
   // completions go to the data queue when the request returns data
   assign data_push = done_valid_i && entries_i[done_i.entry].data_out != '0;
@@ -267,11 +270,19 @@ module cmg_chi_port_respond
   assign dat_release_o = data_pop;
   assign dat_release_index_o = data_head.entry;
 
+  // A Comp and a CompData can both report an error in one cycle, so the second strobe
+  // waits in a backlog count to keep the CHI error counter exact.
+  assign errors_now = ChiEntryCountW'(late_pop && late_head.report) +
+      ChiEntryCountW'(data_pop && data_head.report);
+  assign errors_due = error_backlog_q + errors_now;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       error_o <= 1'b0;
+      error_backlog_q <= '0;
     end else begin
-      error_o <= late_pop && late_head.report || data_pop && data_head.report;
+      error_o <= errors_due != '0;
+      error_backlog_q <= errors_due - ChiEntryCountW'(errors_due != '0);
     end
   end
 
@@ -296,6 +307,10 @@ module cmg_chi_port_respond
       end
     end
   end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) errors_due >= error_backlog_q &&
+                   error_backlog_q <= ChiEntryCountW'(Entries))
+  else $error("CHI error backlog of %0d strobes overflowed", error_backlog_q);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) room == 3'b111)
   else $error("response queue full");

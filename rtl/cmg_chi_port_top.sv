@@ -1,11 +1,12 @@
 module cmg_chi_port_top
   import cmg_chi_pkg::*;
 #(
-    parameter type req_flit_t = cmg_chi_req_flit_t,
-    parameter type rsp_flit_t = cmg_chi_rsp_flit_t,
-    parameter type dat_flit_t = cmg_chi_dat_flit_t,
-    parameter type amo_in_t   = cmg_amo_in_t,
-    parameter type ans_t      = cmg_chi_ans_t
+    parameter cmg_pkg::cmg_cfg_t Cfg        = cmg_pkg::CmgCfgSmall,
+    parameter type               req_flit_t = cmg_chi_req_flit_t,
+    parameter type               rsp_flit_t = cmg_chi_rsp_flit_t,
+    parameter type               dat_flit_t = cmg_chi_dat_flit_t,
+    parameter type               amo_in_t   = cmg_amo_in_t,
+    parameter type               ans_t      = cmg_chi_ans_t
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -49,22 +50,25 @@ module cmg_chi_port_top
     output logic                          chi_err_o
 );
 
-  logic      req_valid;
-  req_flit_t req;
-  logic      req_credit;
-  logic      req_hold;
-  logic      rx_dat_valid;
-  dat_flit_t rx_dat;
-  logic      rsp_valid;
-  logic      rsp_ready;
-  rsp_flit_t rsp;
-  logic      tx_dat_valid;
-  logic      tx_dat_ready;
-  dat_flit_t tx_dat;
-  logic      owed;
-  logic      sactive;
+  logic         req_valid;
+  req_flit_t    req;
+  logic         req_credit;
+  logic         req_hold;
+  logic         rx_dat_valid;
+  dat_flit_t    rx_dat;
+  logic         rsp_valid;
+  logic         rsp_ready;
+  rsp_flit_t    rsp;
+  logic         tx_dat_valid;
+  logic         tx_dat_ready;
+  dat_flit_t    tx_dat;
+  logic         owed;
+  logic         sactive;
+  logic         log_valid;
+  cmg_chi_log_t log;
 
   cmg_chi_link #(
+      .Entries   (Cfg.chi_entries),
       .req_flit_t(req_flit_t),
       .rsp_flit_t(rsp_flit_t),
       .dat_flit_t(dat_flit_t)
@@ -116,6 +120,7 @@ module cmg_chi_port_top
   );
 
   cmg_chi_port #(
+      .Entries   (Cfg.chi_entries),
       .req_flit_t(req_flit_t),
       .rsp_flit_t(rsp_flit_t),
       .dat_flit_t(dat_flit_t),
@@ -148,10 +153,26 @@ module cmg_chi_port_top
       .ans_i         (chi_ans_i),
       .amo_idle_i    (chi_amo_idle_i),
       .init_done_i   (init_done_i),
-      .log_valid_o   (log_valid_o),
-      .log_o         (log_o),
+      .log_valid_o   (log_valid),
+      .log_o         (log),
       .error_o       (chi_err_o)
   );
+
+  // The error record is registered here, because its valid comes from an AMO answer through
+  // the tracker's decide logic and would leave no time for the slice's error funnel.
+  always_ff @(posedge clk_i or negedge chi_rst_ni) begin
+    if (!chi_rst_ni) begin
+      log_valid_o <= 1'b0;
+    end else begin
+      log_valid_o <= log_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (log_valid) begin
+      log_o <= log;
+    end
+  end
 
   // assertions
 `ifndef SYNTHESIS

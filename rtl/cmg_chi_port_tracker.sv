@@ -2,51 +2,51 @@ module cmg_chi_port_tracker
   import cmg_pkg::*;
   import cmg_chi_pkg::*;
 #(
-    parameter type dat_flit_t = cmg_chi_dat_flit_t,
-    parameter type amo_in_t   = cmg_amo_in_t,
-    parameter type ans_t      = cmg_chi_ans_t
+    parameter int unsigned Entries    = ChiTrackerEntries,
+    parameter type         dat_flit_t = cmg_chi_dat_flit_t,
+    parameter type         amo_in_t   = cmg_amo_in_t,
+    parameter type         ans_t      = cmg_chi_ans_t
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
     // port state
-    input  logic                                   kill_i,
-    input  logic                                   init_done_i,
-    input  logic           [   ChiGenerationW-1:0] generation_i,
+    input  logic                                kill_i,
+    input  logic                                init_done_i,
+    input  logic           [ChiGenerationW-1:0] generation_i,
     // new requests
-    input  logic                                   alloc_i,
-    input  cmg_chi_entry_t                         alloc_entry_i,
-    output logic           [        ChiEntryW-1:0] alloc_index_o,
-    output logic                                   credit_o,
+    input  logic                                alloc_i,
+    input  cmg_chi_entry_t                      alloc_entry_i,
+    output logic           [     ChiEntryW-1:0] alloc_index_o,
+    output logic                                credit_o,
     // write data
-    input  logic                                   dat_valid_i,
+    input  logic                                dat_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dat_flit_t                              dat_i,
+    input  dat_flit_t                           dat_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // AMO unit
-    output logic                                   amo_valid_o,
-    input  logic                                   amo_ready_i,
-    output amo_in_t                                amo_o,
-    input  logic                                   ans_valid_i,
-    input  ans_t                                   ans_i,
+    output logic                                amo_valid_o,
+    input  logic                                amo_ready_i,
+    output amo_in_t                             amo_o,
+    input  logic                                ans_valid_i,
+    input  ans_t                                ans_i,
     // completions to the response side
-    output logic                                   done_valid_o,
-    output cmg_chi_done_t                          done_o,
-    output logic                                   log_valid_o,
-    output cmg_chi_log_t                           log_o,
+    output logic                                done_valid_o,
+    output cmg_chi_done_t                       done_o,
+    output logic                                log_valid_o,
+    output cmg_chi_log_t                        log_o,
     // response side
-    input  logic                                   early_sent_i,
-    input  logic           [        ChiEntryW-1:0] early_index_i,
-    input  logic                                   rsp_release_i,
-    input  logic           [        ChiEntryW-1:0] rsp_release_index_i,
-    input  logic                                   dat_release_i,
-    input  logic           [        ChiEntryW-1:0] dat_release_index_i,
-    output cmg_chi_entry_t [ChiTrackerEntries-1:0] entries_o,
-    output logic           [ChiTrackerEntries-1:0] early_owed_o,
-    output logic                                   busy_o,
-    output logic           [   ChiEntryCountW-1:0] free_count_o
+    input  logic                                early_sent_i,
+    input  logic           [     ChiEntryW-1:0] early_index_i,
+    input  logic                                rsp_release_i,
+    input  logic           [     ChiEntryW-1:0] rsp_release_index_i,
+    input  logic                                dat_release_i,
+    input  logic           [     ChiEntryW-1:0] dat_release_index_i,
+    output cmg_chi_entry_t [       Entries-1:0] entries_o,
+    output logic           [       Entries-1:0] early_owed_o,
+    output logic                                busy_o,
+    output logic           [ChiEntryCountW-1:0] free_count_o
 );
 
-  localparam int unsigned Entries = ChiTrackerEntries;
   localparam logic [ChiSizeW-1:0] Size16 = 3'd4;
 
   typedef logic [ChiEntryW-1:0] index_t;

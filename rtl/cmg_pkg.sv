@@ -60,6 +60,7 @@ package cmg_pkg;
     int unsigned lock_sets;
     int unsigned lock_ways;
     int unsigned sync_words;
+    int unsigned chi_entries;
   } cmg_cfg_t;
 
   localparam cmg_cfg_t CmgCfgSmall = '{
@@ -79,7 +80,8 @@ package cmg_pkg;
       barriers: 64,
       lock_sets: 256,
       lock_ways: 4,
-      sync_words: 2048
+      sync_words: 2048,
+      chi_entries: 32
   };
 
   localparam cmg_cfg_t CmgCfgLarge = '{
@@ -99,7 +101,8 @@ package cmg_pkg;
       barriers: 64,
       lock_sets: 256,
       lock_ways: 4,
-      sync_words: 2048
+      sync_words: 2048,
+      chi_entries: 32
   };
 
   // small mesh with reduced home units, for unit layouts and formal proofs
@@ -120,7 +123,8 @@ package cmg_pkg;
       barriers: 16,
       lock_sets: 16,
       lock_ways: 2,
-      sync_words: 256
+      sync_words: 256,
+      chi_entries: 16
   };
 
   // messages

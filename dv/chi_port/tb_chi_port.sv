@@ -289,11 +289,11 @@ module tb_chi_port;
 
   always @(posedge clk) begin
     stall <= stall_percent != 0 && $urandom_range(99, 0) < stall_percent;
-    if (log_valid) begin
+    if (log_valid && chi_rst_n) begin
       log_count++;
       logs.push_back(log_record);
     end
-    if (chi_err) err_count++;
+    if (chi_err && chi_rst_n) err_count++;
   end
 
   // reference: bytes of the slice's window, changed in request order

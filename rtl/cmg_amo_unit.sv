@@ -674,14 +674,20 @@ module cmg_amo_unit #(
       event_q <= '0;
       event_q.amo <= s2_amo;
       event_q.wait_op <= s2_wait;
+      event_q.chi_op <= s2_chi;
       err_valid_q <= log_error;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (log_error) begin
-      err_q.code  <= s2_fatal_q ? ErrEccFatal : ErrEccCorrected;
-      err_q.tile  <= s2_q.src;
+      if (s2_q.source == SourceChi) begin
+        err_q.code <= s2_fatal_q ? ErrChiEccFatal : ErrChiEccCorrected;
+        err_q.tile <= '0;
+      end else begin
+        err_q.code <= s2_fatal_q ? ErrEccFatal : ErrEccCorrected;
+        err_q.tile <= s2_q.src;
+      end
       err_q.slice <= slice_id_i;
       err_q.addr  <= LockAddrW'({s2_q.sync_addr[SyncAddrW-1:3], 3'b000});
     end

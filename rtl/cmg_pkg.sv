@@ -515,6 +515,8 @@ package cmg_pkg;
   localparam logic [CsrSliceOffsetW-1:0] CntWaitMax = 6'h20;
   localparam logic [CsrSliceOffsetW-1:0] CntAcqShared = 6'h24;
   localparam logic [CsrSliceOffsetW-1:0] CntDrainGrant = 6'h28;
+  localparam logic [CsrSliceOffsetW-1:0] CntChiOp = 6'h2C;
+  localparam logic [CsrSliceOffsetW-1:0] CntChiErr = 6'h30;
 
   // BUILD and INIT_STATUS fields
   localparam int unsigned BuildTileW = 8;
@@ -559,6 +561,8 @@ package cmg_pkg;
     logic                              barrier;
     logic                              acq_shared;
     logic                              drain_grant;
+    logic                              chi_op;
+    logic                              chi_err;
     logic [NumWaitSrcs-1:0]            wait_valid;
     logic [NumWaitSrcs-1:0][StatW-1:0] wait_cycles;
   } cmg_slice_event_t;
@@ -588,12 +592,15 @@ package cmg_pkg;
   localparam int unsigned PurgeCountW = 4;
 
   typedef enum logic [3:0] {
-    ErrNone          = 4'd0,
-    ErrPoisonEvicted = 4'd1,
-    ErrEccCorrected  = 4'd2,
-    ErrEccFatal      = 4'd3,
-    ErrLeaseExpired  = 4'd4,
-    ErrWakeDropped   = 4'd5
+    ErrNone            = 4'd0,
+    ErrPoisonEvicted   = 4'd1,
+    ErrEccCorrected    = 4'd2,
+    ErrEccFatal        = 4'd3,
+    ErrLeaseExpired    = 4'd4,
+    ErrWakeDropped     = 4'd5,
+    ErrChiRefused      = 4'd6,
+    ErrChiEccCorrected = 4'd7,
+    ErrChiEccFatal     = 4'd8
   } cmg_err_code_e;
 
   typedef struct packed {
@@ -605,7 +612,7 @@ package cmg_pkg;
 
   // error log occupancy and drops, and the drops of one slice in one cycle
   localparam int unsigned LogCountW = 8;
-  localparam int unsigned SliceDropW = 2;
+  localparam int unsigned SliceDropW = 3;
 
   // register access inside the tile agent
   localparam int unsigned RegWordW = PageAddrW - RegByteW;

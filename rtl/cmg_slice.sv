@@ -2,38 +2,68 @@ module cmg_slice #(
     parameter cmg_pkg::cmg_cfg_t Cfg = cmg_pkg::CmgCfgSmall,
     parameter type req_flit_t = cmg_pkg::cmg_req_flit_t,
     parameter type fwd_flit_t = cmg_pkg::cmg_fwd_flit_t,
-    parameter type rsp_flit_t = cmg_pkg::cmg_rsp_flit_t
+    parameter type rsp_flit_t = cmg_pkg::cmg_rsp_flit_t,
+    parameter type chi_req_flit_t = cmg_chi_pkg::cmg_chi_req_flit_t,
+    parameter type chi_rsp_flit_t = cmg_chi_pkg::cmg_chi_rsp_flit_t,
+    parameter type chi_dat_flit_t = cmg_chi_pkg::cmg_chi_dat_flit_t
 ) (
-    input  logic                                                clk_i,
-    input  logic                                                rst_ni,
-    input  logic                      [  cmg_pkg::SliceIdW-1:0] slice_id_i,
-    input  cmg_pkg::cmg_node_t                                  node_i,
-    input  cmg_pkg::cmg_csr_cfg_t                               csr_cfg_i,
-    input  logic                                                req_valid_i,
-    output logic                                                req_ready_o,
-    input  req_flit_t                                           req_i,
-    output logic                                                fwd_valid_o,
-    input  logic                                                fwd_ready_i,
-    output fwd_flit_t                                           fwd_o,
-    output logic                                                rsp_valid_o,
-    input  logic                                                rsp_ready_i,
-    output rsp_flit_t                                           rsp_o,
-    output cmg_pkg::cmg_slice_event_t                           event_o,
-    output logic                                                init_done_o,
-    output logic                                                mem_init_done_o,
-    output logic                                                ecc_used_o,
-    output logic                                                err_valid_o,
-    input  logic                                                err_ready_i,
-    output cmg_pkg::cmg_err_rec_t                               err_o,
-    output logic                      [cmg_pkg::SliceDropW-1:0] err_drop_o
+    input  logic                                                    clk_i,
+    input  logic                                                    rst_ni,
+    input  logic                      [      cmg_pkg::SliceIdW-1:0] slice_id_i,
+    input  cmg_pkg::cmg_node_t                                      node_i,
+    input  cmg_pkg::cmg_csr_cfg_t                                   csr_cfg_i,
+    input  logic                                                    req_valid_i,
+    output logic                                                    req_ready_o,
+    input  req_flit_t                                               req_i,
+    output logic                                                    fwd_valid_o,
+    input  logic                                                    fwd_ready_i,
+    output fwd_flit_t                                               fwd_o,
+    output logic                                                    rsp_valid_o,
+    input  logic                                                    rsp_ready_i,
+    output rsp_flit_t                                               rsp_o,
+    output cmg_pkg::cmg_slice_event_t                               event_o,
+    output logic                                                    init_done_o,
+    output logic                                                    mem_init_done_o,
+    output logic                                                    ecc_used_o,
+    output logic                                                    err_valid_o,
+    input  logic                                                    err_ready_i,
+    output cmg_pkg::cmg_err_rec_t                                   err_o,
+    output logic                      [    cmg_pkg::SliceDropW-1:0] err_drop_o,
+    // CHI completer port
+    input  logic                                                    chi_rst_ni,
+    input  logic                      [cmg_chi_pkg::ChiNodeIdW-1:0] chi_node_id_i,
+    input  logic                                                    chi_rxreq_flitpend_i,
+    input  logic                                                    chi_rxreq_flitv_i,
+    input  chi_req_flit_t                                           chi_rxreq_flit_i,
+    output logic                                                    chi_rxreq_lcrdv_o,
+    input  logic                                                    chi_rxdat_flitpend_i,
+    input  logic                                                    chi_rxdat_flitv_i,
+    input  chi_dat_flit_t                                           chi_rxdat_flit_i,
+    output logic                                                    chi_rxdat_lcrdv_o,
+    output logic                                                    chi_txrsp_flitpend_o,
+    output logic                                                    chi_txrsp_flitv_o,
+    output chi_rsp_flit_t                                           chi_txrsp_flit_o,
+    input  logic                                                    chi_txrsp_lcrdv_i,
+    output logic                                                    chi_txdat_flitpend_o,
+    output logic                                                    chi_txdat_flitv_o,
+    output chi_dat_flit_t                                           chi_txdat_flit_o,
+    input  logic                                                    chi_txdat_lcrdv_i,
+    input  logic                                                    chi_rxlinkactivereq_i,
+    output logic                                                    chi_rxlinkactiveack_o,
+    output logic                                                    chi_txlinkactivereq_o,
+    input  logic                                                    chi_txlinkactiveack_i,
+    input  logic                                                    chi_rxsactive_i,
+    output logic                                                    chi_txsactive_o
 );
 
   import cmg_pkg::*;
 
   // purge, response and error sources
   localparam int unsigned NumUnits = 5;
+  localparam int unsigned NumEventSources = NumUnits + 1;
   localparam int unsigned NumRspSources = 6;
-  localparam int unsigned NumErrSources = 3;
+  localparam int unsigned NumErrSources = 4;
+  localparam int unsigned ChiCountW = cmg_chi_pkg::ChiEntryCountW;
   localparam int unsigned ErrDepth = 4;
 
   // dispatch by message type
@@ -79,13 +109,13 @@ module cmg_slice #(
   );
 
   // answers, completions and events of the units
-  logic             rsp_source_valid[NumRspSources];
-  logic             rsp_source_ready[NumRspSources];
-  rsp_flit_t        rsp_source      [NumRspSources];
-  logic             purge_done      [     NumUnits];
-  cmg_slice_event_t unit_event      [     NumUnits];
-  logic             err_source_valid[NumErrSources];
-  cmg_err_rec_t     err_source      [NumErrSources];
+  logic             rsp_source_valid[  NumRspSources];
+  logic             rsp_source_ready[  NumRspSources];
+  rsp_flit_t        rsp_source      [  NumRspSources];
+  logic             purge_done      [       NumUnits];
+  cmg_slice_event_t unit_event      [NumEventSources];
+  logic             err_source_valid[  NumErrSources];
+  cmg_err_rec_t     err_source      [  NumErrSources];
 
   // queue-lock home
   cmg_qlock_home #(
@@ -135,27 +165,71 @@ module cmg_slice #(
   );
 
   // AMO unit and waiter
-  logic                     wait_op_valid;
-  cmg_wait_op_t             wait_op;
-  logic                     wait_room;
-  cmg_amo_req_t             amo_payload;
-  cmg_amo_pkg::cmg_amo_in_t amo_in;
+  logic                                          wait_op_valid;
+  cmg_wait_op_t                                  wait_op;
+  logic                                          wait_room;
+  cmg_amo_req_t                                  amo_payload;
+  cmg_amo_pkg::cmg_amo_in_t                      mesh_amo;
+  logic                                          chi_amo_valid;
+  logic                                          chi_amo_ready;
+  cmg_chi_pkg::cmg_amo_in_t                      chi_amo;
+  logic                                          unit_valid;
+  logic                                          unit_ready;
+  cmg_amo_pkg::cmg_amo_in_t                      unit_in;
+  logic                                          pick_chi;
+  logic                                          prefer_chi_q;
+  logic                                          chi_ans_valid;
+  cmg_amo_pkg::cmg_amo_chi_ans_t                 chi_ans;
+  logic                                          chi_taken;
+  logic                          [ChiCountW-1:0] chi_count_q;
+  logic                                          chi_amo_idle;
+  logic                                          chi_log_valid;
+  cmg_chi_pkg::cmg_chi_log_t                     chi_log;
+  logic                                          chi_err;
 
   assign amo_payload = cmg_amo_req_t'(amo_req.payload);
 
   always_comb begin
-    amo_in = '0;
-    amo_in.source = cmg_amo_pkg::SourceMesh;
-    amo_in.mtype = amo_req.hdr.mtype;
-    amo_in.src = amo_req.hdr.src;
-    amo_in.tag = amo_req.hdr.tag;
-    amo_in.sync_addr = amo_payload.sync_addr;
-    amo_in.op = amo_payload.op;
-    amo_in.size64 = amo_payload.size64;
-    amo_in.wake = amo_payload.wake;
-    amo_in.operand = amo_payload.operand;
-    amo_in.compare = amo_payload.compare;
+    mesh_amo = '0;
+    mesh_amo.source = cmg_amo_pkg::SourceMesh;
+    mesh_amo.mtype = amo_req.hdr.mtype;
+    mesh_amo.src = amo_req.hdr.src;
+    mesh_amo.tag = amo_req.hdr.tag;
+    mesh_amo.sync_addr = amo_payload.sync_addr;
+    mesh_amo.op = amo_payload.op;
+    mesh_amo.size64 = amo_payload.size64;
+    mesh_amo.wake = amo_payload.wake;
+    mesh_amo.operand = amo_payload.operand;
+    mesh_amo.compare = amo_payload.compare;
   end
+
+  // round robin between the mesh and the CHI port, the loser first next time
+  assign pick_chi = chi_amo_valid && (!amo_valid || prefer_chi_q);
+  assign unit_valid = amo_valid || chi_amo_valid;
+  assign unit_in = pick_chi ? cmg_amo_pkg::cmg_amo_in_t'(chi_amo) : mesh_amo;
+  assign amo_ready = unit_ready && !pick_chi;
+  assign chi_amo_ready = unit_ready && pick_chi;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefer_chi_q <= 1'b0;
+    end else if (amo_valid && chi_amo_valid && unit_ready) begin
+      prefer_chi_q <= !pick_chi;
+    end
+  end
+
+  // CHI operations inside the AMO unit, so the port knows when none from before chi_rst_ni is left
+  assign chi_taken = chi_amo_valid && chi_amo_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chi_count_q <= '0;
+    end else begin
+      chi_count_q <= chi_count_q + ChiCountW'(chi_taken) - ChiCountW'(chi_ans_valid);
+    end
+  end
+
+  assign chi_amo_idle = chi_count_q == '0;
 
   cmg_amo_unit #(
       .Cfg       (Cfg),
@@ -165,14 +239,14 @@ module cmg_slice #(
       .rst_ni         (rst_ni),
       .slice_id_i     (slice_id_i),
       .node_i         (node_i),
-      .req_valid_i    (amo_valid),
-      .req_ready_o    (amo_ready),
-      .req_i          (amo_in),
+      .req_valid_i    (unit_valid),
+      .req_ready_o    (unit_ready),
+      .req_i          (unit_in),
       .rsp_valid_o    (rsp_source_valid[2]),
       .rsp_ready_i    (rsp_source_ready[2]),
       .rsp_o          (rsp_source[2]),
-      .chi_ans_valid_o(),
-      .chi_ans_o      (),
+      .chi_ans_valid_o(chi_ans_valid),
+      .chi_ans_o      (chi_ans),
       .purge_done_o   (purge_done[2]),
       .event_o        (unit_event[2]),
       .csr_cfg_i      (csr_cfg_i),
@@ -184,6 +258,67 @@ module cmg_slice #(
       .err_valid_o    (err_source_valid[1]),
       .err_o          (err_source[1])
   );
+
+  cmg_chi_port_top #(
+      .Cfg       (Cfg),
+      .req_flit_t(chi_req_flit_t),
+      .rsp_flit_t(chi_rsp_flit_t),
+      .dat_flit_t(chi_dat_flit_t),
+      .amo_in_t  (cmg_chi_pkg::cmg_amo_in_t),
+      .ans_t     (cmg_chi_pkg::cmg_chi_ans_t)
+  ) u_chi_port (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .chi_rst_ni           (chi_rst_ni),
+      .chi_node_id_i        (chi_node_id_i),
+      .slice_i              (cmg_chi_pkg::ChiSliceW'(slice_id_i)),
+      .chi_rxreq_flitpend_i (chi_rxreq_flitpend_i),
+      .chi_rxreq_flitv_i    (chi_rxreq_flitv_i),
+      .chi_rxreq_flit_i     (chi_rxreq_flit_i),
+      .chi_rxreq_lcrdv_o    (chi_rxreq_lcrdv_o),
+      .chi_rxdat_flitpend_i (chi_rxdat_flitpend_i),
+      .chi_rxdat_flitv_i    (chi_rxdat_flitv_i),
+      .chi_rxdat_flit_i     (chi_rxdat_flit_i),
+      .chi_rxdat_lcrdv_o    (chi_rxdat_lcrdv_o),
+      .chi_txrsp_flitpend_o (chi_txrsp_flitpend_o),
+      .chi_txrsp_flitv_o    (chi_txrsp_flitv_o),
+      .chi_txrsp_flit_o     (chi_txrsp_flit_o),
+      .chi_txrsp_lcrdv_i    (chi_txrsp_lcrdv_i),
+      .chi_txdat_flitpend_o (chi_txdat_flitpend_o),
+      .chi_txdat_flitv_o    (chi_txdat_flitv_o),
+      .chi_txdat_flit_o     (chi_txdat_flit_o),
+      .chi_txdat_lcrdv_i    (chi_txdat_lcrdv_i),
+      .chi_rxlinkactivereq_i(chi_rxlinkactivereq_i),
+      .chi_rxlinkactiveack_o(chi_rxlinkactiveack_o),
+      .chi_txlinkactivereq_o(chi_txlinkactivereq_o),
+      .chi_txlinkactiveack_i(chi_txlinkactiveack_i),
+      .chi_rxsactive_i      (chi_rxsactive_i),
+      .chi_txsactive_o      (chi_txsactive_o),
+      .amo_valid_o          (chi_amo_valid),
+      .amo_ready_i          (chi_amo_ready),
+      .amo_o                (chi_amo),
+      .chi_ans_valid_i      (chi_ans_valid),
+      .chi_ans_i            (cmg_chi_pkg::cmg_chi_ans_t'(chi_ans)),
+      .chi_amo_idle_i       (chi_amo_idle),
+      .init_done_i          (mem_init_done_o),
+      .log_valid_o          (chi_log_valid),
+      .log_o                (chi_log),
+      .chi_err_o            (chi_err)
+  );
+
+  // refusal records and error strobes of the port
+  always_comb begin
+    err_source_valid[3] = chi_log_valid;
+    err_source[3] = '0;
+    err_source[3].code = ErrChiRefused;
+    err_source[3].slice = slice_id_i;
+    err_source[3].addr = LockAddrW'(chi_log);
+  end
+
+  always_comb begin
+    unit_event[NumUnits] = '0;
+    unit_event[NumUnits].chi_err = chi_err;
+  end
 
   cmg_waiter #(
       .Cfg       (Cfg),
@@ -261,7 +396,7 @@ module cmg_slice #(
 
   // events
   cmg_slice_events #(
-      .NumUnits(NumUnits)
+      .NumUnits(NumEventSources)
   ) u_events (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -288,6 +423,20 @@ module cmg_slice #(
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done_o |-> !qlock_ready)
   else $error("queue-lock request taken before the sweep ended");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chi_ans_valid |-> chi_count_q != '0 ||
+                   chi_taken)
+  else $error("CHI answer with no CHI operation in the AMO unit");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chi_count_q != '1)
+  else $error("CHI operation count overflowed");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   amo_valid && chi_amo_valid && unit_ready |=> !(amo_valid && chi_amo_valid &&
+                   $past(
+      pick_chi
+  ) == pick_chi))
+  else $error("AMO input granted the same source twice while both waited");
 `endif
 
 endmodule

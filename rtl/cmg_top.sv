@@ -3,19 +3,47 @@ module cmg_top #(
     parameter type axi_req_t = cmg_pkg::cmg_axi_req_t,
     parameter type axi_rsp_t = cmg_pkg::cmg_axi_rsp_t,
     parameter type apb_req_t = cmg_pkg::cmg_apb_req_t,
-    parameter type apb_rsp_t = cmg_pkg::cmg_apb_rsp_t
+    parameter type apb_rsp_t = cmg_pkg::cmg_apb_rsp_t,
+    parameter type chi_req_flit_t = cmg_chi_pkg::cmg_chi_req_flit_t,
+    parameter type chi_rsp_flit_t = cmg_chi_pkg::cmg_chi_rsp_flit_t,
+    parameter type chi_dat_flit_t = cmg_chi_pkg::cmg_chi_dat_flit_t
 ) (
-    input  logic     clk_i,
-    input  logic     rst_ni,
-    input  logic     tile_rst_ni[Cfg.num_tiles],
-    input  axi_req_t axi_req_i  [Cfg.num_tiles],
-    output axi_rsp_t axi_rsp_o  [Cfg.num_tiles],
-    output logic     wait_req_o [Cfg.num_tiles],
-    input  logic     wait_ack_i [Cfg.num_tiles],
-    output logic     wake_o     [Cfg.num_tiles],
-    output logic     irq_o      [Cfg.num_tiles],
-    input  apb_req_t apb_req_i,
-    output apb_rsp_t apb_rsp_o
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        tile_rst_ni          [ Cfg.num_tiles],
+    input  axi_req_t                                    axi_req_i            [ Cfg.num_tiles],
+    output axi_rsp_t                                    axi_rsp_o            [ Cfg.num_tiles],
+    output logic                                        wait_req_o           [ Cfg.num_tiles],
+    input  logic                                        wait_ack_i           [ Cfg.num_tiles],
+    output logic                                        wake_o               [ Cfg.num_tiles],
+    output logic                                        irq_o                [ Cfg.num_tiles],
+    input  apb_req_t                                    apb_req_i,
+    output apb_rsp_t                                    apb_rsp_o,
+    // CHI completer port of each slice
+    input  logic                                        chi_rst_ni           [Cfg.num_slices],
+    input  logic          [cmg_chi_pkg::ChiNodeIdW-1:0] chi_node_id_i        [Cfg.num_slices],
+    input  logic                                        chi_rxreq_flitpend_i [Cfg.num_slices],
+    input  logic                                        chi_rxreq_flitv_i    [Cfg.num_slices],
+    input  chi_req_flit_t                               chi_rxreq_flit_i     [Cfg.num_slices],
+    output logic                                        chi_rxreq_lcrdv_o    [Cfg.num_slices],
+    input  logic                                        chi_rxdat_flitpend_i [Cfg.num_slices],
+    input  logic                                        chi_rxdat_flitv_i    [Cfg.num_slices],
+    input  chi_dat_flit_t                               chi_rxdat_flit_i     [Cfg.num_slices],
+    output logic                                        chi_rxdat_lcrdv_o    [Cfg.num_slices],
+    output logic                                        chi_txrsp_flitpend_o [Cfg.num_slices],
+    output logic                                        chi_txrsp_flitv_o    [Cfg.num_slices],
+    output chi_rsp_flit_t                               chi_txrsp_flit_o     [Cfg.num_slices],
+    input  logic                                        chi_txrsp_lcrdv_i    [Cfg.num_slices],
+    output logic                                        chi_txdat_flitpend_o [Cfg.num_slices],
+    output logic                                        chi_txdat_flitv_o    [Cfg.num_slices],
+    output chi_dat_flit_t                               chi_txdat_flit_o     [Cfg.num_slices],
+    input  logic                                        chi_txdat_lcrdv_i    [Cfg.num_slices],
+    input  logic                                        chi_rxlinkactivereq_i[Cfg.num_slices],
+    output logic                                        chi_rxlinkactiveack_o[Cfg.num_slices],
+    output logic                                        chi_txlinkactivereq_o[Cfg.num_slices],
+    input  logic                                        chi_txlinkactiveack_i[Cfg.num_slices],
+    input  logic                                        chi_rxsactive_i      [Cfg.num_slices],
+    output logic                                        chi_txsactive_o      [Cfg.num_slices]
 );
 
   import cmg_pkg::*;
@@ -328,11 +356,24 @@ module cmg_top #(
     );
 
     if (HasSlice) begin : gen_slice
+      logic chi_rst_n;
+
+      cmg_rst_sync #(
+          .Stages(Cfg.reset_sync_stages)
+      ) u_chi_rst_sync (
+          .clk_i (clk_i),
+          .rst_ni(chi_rst_ni[SliceIndex]),
+          .rst_no(chi_rst_n)
+      );
+
       cmg_slice #(
           .Cfg(Cfg),
           .req_flit_t(cmg_req_flit_t),
           .fwd_flit_t(cmg_fwd_flit_t),
-          .rsp_flit_t(cmg_rsp_flit_t)
+          .rsp_flit_t(cmg_rsp_flit_t),
+          .chi_req_flit_t(chi_req_flit_t),
+          .chi_rsp_flit_t(chi_rsp_flit_t),
+          .chi_dat_flit_t(chi_dat_flit_t)
       ) u_slice (
           .clk_i(clk_i),
           .rst_ni(rst_n),
@@ -355,7 +396,31 @@ module cmg_top #(
           .err_valid_o(err_valid[SliceIndex]),
           .err_ready_i(err_ready[SliceIndex]),
           .err_o(err_rec[SliceIndex]),
-          .err_drop_o(err_drop[SliceIndex])
+          .err_drop_o(err_drop[SliceIndex]),
+          .chi_rst_ni(chi_rst_n),
+          .chi_node_id_i(chi_node_id_i[SliceIndex]),
+          .chi_rxreq_flitpend_i(chi_rxreq_flitpend_i[SliceIndex]),
+          .chi_rxreq_flitv_i(chi_rxreq_flitv_i[SliceIndex]),
+          .chi_rxreq_flit_i(chi_rxreq_flit_i[SliceIndex]),
+          .chi_rxreq_lcrdv_o(chi_rxreq_lcrdv_o[SliceIndex]),
+          .chi_rxdat_flitpend_i(chi_rxdat_flitpend_i[SliceIndex]),
+          .chi_rxdat_flitv_i(chi_rxdat_flitv_i[SliceIndex]),
+          .chi_rxdat_flit_i(chi_rxdat_flit_i[SliceIndex]),
+          .chi_rxdat_lcrdv_o(chi_rxdat_lcrdv_o[SliceIndex]),
+          .chi_txrsp_flitpend_o(chi_txrsp_flitpend_o[SliceIndex]),
+          .chi_txrsp_flitv_o(chi_txrsp_flitv_o[SliceIndex]),
+          .chi_txrsp_flit_o(chi_txrsp_flit_o[SliceIndex]),
+          .chi_txrsp_lcrdv_i(chi_txrsp_lcrdv_i[SliceIndex]),
+          .chi_txdat_flitpend_o(chi_txdat_flitpend_o[SliceIndex]),
+          .chi_txdat_flitv_o(chi_txdat_flitv_o[SliceIndex]),
+          .chi_txdat_flit_o(chi_txdat_flit_o[SliceIndex]),
+          .chi_txdat_lcrdv_i(chi_txdat_lcrdv_i[SliceIndex]),
+          .chi_rxlinkactivereq_i(chi_rxlinkactivereq_i[SliceIndex]),
+          .chi_rxlinkactiveack_o(chi_rxlinkactiveack_o[SliceIndex]),
+          .chi_txlinkactivereq_o(chi_txlinkactivereq_o[SliceIndex]),
+          .chi_txlinkactiveack_i(chi_txlinkactiveack_i[SliceIndex]),
+          .chi_rxsactive_i(chi_rxsactive_i[SliceIndex]),
+          .chi_txsactive_o(chi_txsactive_o[SliceIndex])
       );
     end else begin : gen_no_slice
       assign slice_req_ready = 1'b0;

@@ -229,7 +229,7 @@ module tb_amo #(
     item.tile = tile;
     item.addr = 40'(sync_addr & ~SyncAddrW'(7));
     expect_err.push_back(item);
-    if (code == ErrEccCorrected) begin
+    if (code == ErrEccCorrected || code == ErrChiEccCorrected) begin
       model_corrected++;
     end else begin
       model_fatal++;
@@ -309,7 +309,7 @@ module tb_amo #(
           model_wait++;
         end
         if (model_state[word] == WordDead) begin
-          expect_error(ErrEccFatal, tile, in.sync_addr);
+          expect_error(chi ? ErrChiEccFatal : ErrEccFatal, chi ? 0 : tile, in.sync_addr);
           if (chi) begin
             expect_chi_answer(in.tag, 1'b1, '0);
           end else begin
@@ -320,7 +320,7 @@ module tb_amo #(
         stored = model_value[word];
         old = in.size64 ? stored : (half ? stored >> 32 : stored & 64'hFFFF_FFFF);
         if (model_state[word] == WordCorrectable) begin
-          expect_error(ErrEccCorrected, tile, in.sync_addr);
+          expect_error(chi ? ErrChiEccCorrected : ErrEccCorrected, chi ? 0 : tile, in.sync_addr);
         end
         if (in.mtype == MsgWait) begin
           if (model_state[word] == WordCorrectable) begin
@@ -547,6 +547,7 @@ module tb_amo #(
   cmg_rsp_flit_t rsp_held;
   longint        seen_amo;
   longint        seen_chi;
+  longint        seen_chi_events;
   longint        seen_wait;
   longint        seen_ecc_used;
   longint        seen_purges;
@@ -741,8 +742,11 @@ module tb_amo #(
       if (slice_event.wait_op) begin
         seen_wait++;
       end
+      if (slice_event.chi_op) begin
+        seen_chi_events++;
+      end
       if (slice_event.acq || slice_event.acq_contended || slice_event.range_blocked ||
-          slice_event.barrier || slice_event.wait_valid != '0) begin
+          slice_event.barrier || slice_event.chi_err || slice_event.wait_valid != '0) begin
         fail("AMO unit drove an event field of another unit");
       end
       if (ecc_used) begin
@@ -830,6 +834,9 @@ module tb_amo #(
     end
     if (seen_chi != model_chi) begin
       fail($sformatf("%0d CHI answers, model %0d", seen_chi, model_chi));
+    end
+    if (seen_chi_events != model_chi) begin
+      fail($sformatf("%0d CHI operation events, model %0d", seen_chi_events, model_chi));
     end
     $display(
         "- %0d requests: %0d AMOs, %0d WAITs (%0d recorded, %0d mismatched), %0d wakes, %0d purges",
@@ -1187,6 +1194,7 @@ module tb_amo #(
       csr_cfg.ecc_arm = 1'b0;
       seen_amo = 0;
       seen_chi = 0;
+      seen_chi_events = 0;
       model_chi = 0;
       seen_wait = 0;
       seen_ecc_used = 0;

@@ -12,7 +12,7 @@ import sys
 RESET_CYCLES = 16
 CHECK_CYCLES = 32
 ROUTER_PORTS = 5
-EVENT_BITS = 8
+EVENT_BITS = 10
 
 # whole ports that are handshakes, levels or reset-value registers
 CONTROL_NAME = re.compile(r"(valid|ready|done|room|used|pop|irq|wait_req|wake|doorbell)_o$")

@@ -29,3 +29,7 @@ unset DRAW_SINCE
 $draw 301 chi_link chi_link_random 2 1 rtl/cmg_chi_link.sv rtl/cmg_chi_link_rx.sv rtl/cmg_chi_link_tx.sv
 # CHI port, a new unit: every line of its files
 $draw 302 chi_port chi_port_random 2 2 rtl/cmg_chi_port.sv rtl/cmg_chi_port_decode.sv rtl/cmg_chi_port_tracker.sv rtl/cmg_chi_port_respond.sv
+# CHI port in both builds, drawn from the lines changed since the port's first layout
+export DRAW_SINCE=be1fa1b
+$draw 401 amo_unit amo_chi_ecc 1 0 rtl/cmg_amo_unit.sv
+$draw 402 chi_port chi_port_refused 0 1 rtl/cmg_chi_port_respond.sv rtl/cmg_chi_port_top.sv

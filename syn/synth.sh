@@ -26,7 +26,7 @@ esac
 units=
 if [ -n "$preset" ]; then
   units="cmg_range_home cmg_waiter cmg_barrier cmg_tile_agent cmg_noc_router cmg_amo_unit
-         cmg_qlock_home cmg_csr cmg_recovery_log"
+         cmg_qlock_home cmg_csr cmg_recovery_log cmg_chi_port_top"
 fi
 units=$(echo $units)
 

@@ -9,10 +9,10 @@ the work. The subsystem provides FIFO queue locks with shared and exclusive
 modes, address-range locks, far atomic operations on a dedicated sync memory,
 wait-on-address and barriers. A core that blocks on an operation can have its
 clock stopped by the tile's clock controller, and the subsystem wakes it when
-the operation completes. Each home slice also gets an AMBA CHI completer
+the operation completes. Each home slice also has an AMBA CHI completer
 port through which agents on the chip's coherent interconnect reach the
-slice's sync memory, specified below ahead of its integration. An APB4 port
-holds the configuration, the error log and the counters. The internal structure is described in the Camiguin-SYNC
+slice's sync memory. An APB4 port holds the configuration, the error log and
+the counters. The internal structure is described in the Camiguin-SYNC
 microarchitecture manual.
 
 Builds and placement
@@ -32,16 +32,17 @@ large  64     8x8    8       (1,1) (5,1) (3,2) (7,2) (0,5) (4,5) (2,6) (6,6)
 Three presets of ``cmg_cfg_t`` are defined in ``rtl/cmg_pkg.sv``, and only the
 first two are shipped. ``CmgCfgReduced`` has the mesh and slices of the small
 build with smaller home units, and serves unit layouts, formal proofs and one
-top-level testbench. The home-unit sizes are per slice, except that range
-entries, the held and open limits and the group slots are per range domain:
+top-level testbench. The home-unit sizes and the CHI port's tracker entries
+are per slice, except that range entries, the held and open limits and the
+group slots are per range domain:
 
-=======  =============  ==============  =========  =========  ===========  =======  ========  ==========  ==========
-preset   range domains  range entries   held       open       group slots  waiters  barriers  lock table  sync words
-=======  =============  ==============  =========  =========  ===========  =======  ========  ==========  ==========
-small    4              64              32         32         32           256      64        256 x 4     2,048
-large    4              64              32         32         32           256      64        256 x 4     2,048
-reduced  2              16              8          8          8            32       16        16 x 2      256
-=======  =============  ==============  =========  =========  ===========  =======  ========  ==========  ==========
+=======  =============  ==============  =========  =========  ===========  =======  ========  ==========  ==========  ===========
+preset   range domains  range entries   held       open       group slots  waiters  barriers  lock table  sync words  CHI entries
+=======  =============  ==============  =========  =========  ===========  =======  ========  ==========  ==========  ===========
+small    4              64              32         32         32           256      64        256 x 4     2,048       32
+large    4              64              32         32         32           256      64        256 x 4     2,048       32
+reduced  2              16              8          8          8            32       16        16 x 2      256         16
+=======  =============  ==============  =========  =========  ===========  =======  ========  ==========  ==========  ===========
 
 The address map keeps its strides at every preset: 4 domains, 64 barrier ids
 and 16 KiB of sync space per slice. A preset that implements fewer range
@@ -120,31 +121,31 @@ Top-level ports
 
 The top module is ``cmg_top``, with the configuration struct as its parameter
 and the AXI and APB request and response structs and the three CHI flit
-structs as type parameters. The
-wrappers ``cmg_small`` and ``cmg_large`` bind the two presets and have the
-same ports.
+structs as type parameters. The wrappers ``cmg_small`` and ``cmg_large`` bind
+the two presets and the package's structs, and have the same ports.
 
-===========  ===  =============  ============================================
-port         dir  width          meaning
-===========  ===  =============  ============================================
-clk_i        in   1              the one clock, 425 MHz (2,350 ps)
-rst_ni       in   1              subsystem reset, active low
-tile_rst_ni  in   tiles          reset of one tile's front end, active low
-axi_req_i    in   axi_req_t x T  AXI4 subordinate request per tile
-axi_rsp_o    out  axi_rsp_t x T  AXI4 subordinate response per tile
-wait_req_o   out  tiles          clock-gate request to the tile's controller
-wait_ack_i   in   tiles          clock-gate acknowledge from the controller
-wake_o       out  tiles          wake level to the tile's controller
-irq_o        out  tiles          interrupt level to the tile's core
-apb_req_i    in   apb_req_t      APB4 request, 12-bit address, 32-bit data
-apb_rsp_o    out  apb_rsp_t      APB4 response
-chi_rst_ni   in   slices         reset of one slice's CHI port, active low
-chi_*        i/o  per slice      CHI completer port of each slice
-===========  ===  =============  ============================================
+================  ===  =============  ============================================
+port              dir  width          meaning
+================  ===  =============  ============================================
+clk_i             in   1              the one clock, 425 MHz (2,350 ps)
+rst_ni            in   1              subsystem reset, active low
+tile_rst_ni       in   tiles          reset of one tile's front end, active low
+axi_req_i         in   axi_req_t x T  AXI4 subordinate request per tile
+axi_rsp_o         out  axi_rsp_t x T  AXI4 subordinate response per tile
+wait_req_o        out  tiles          clock-gate request to the tile's controller
+wait_ack_i        in   tiles          clock-gate acknowledge from the controller
+wake_o            out  tiles          wake level to the tile's controller
+irq_o             out  tiles          interrupt level to the tile's core
+apb_req_i         in   apb_req_t      APB4 request, 12-bit address, 32-bit data
+apb_rsp_o         out  apb_rsp_t      APB4 response
+chi_rst_ni        in   slices         reset of one slice's CHI port, active low
+chi_node_id_i     in   11 x S         node ID of one slice's CHI port, a strap
+chi_rx*, chi_tx*  i/o  per slice      channels and link handshake of each CHI port
+================  ===  =============  ============================================
 
-The CHI signals are listed under the CHI far-atomic completer port. That
-port is not yet part of either build, so neither the CHI signals nor the
-flit type parameters are on ``cmg_top`` yet.
+The CHI signals of every slice are listed under the CHI far-atomic
+completer port. In ``cmg_top`` and both wrappers each of them is an unpacked
+array indexed by the slice number.
 
 Every input is sampled at the rising edge of clk_i. Outputs change only after
 a rising edge, except that the AXI READY and VALID outputs of a tile also
@@ -969,9 +970,6 @@ the interconnect's reset, and not by rst_ni, because the partner's link state
 and credits survive a reset of the subsystem. A system whose interconnect
 runs on another clock adds its own CHI clock-domain bridge.
 
-The port's RTL exists as a unit of its own (``cmg_chi_port_top``) and has
-been tested only on its own bench. It is not yet part of either build.
-
 Port signals
 ------------
 
@@ -1358,19 +1356,20 @@ requester and are taken like any other.
 Order and completion
 --------------------
 
-Every request takes a tracker entry, 32 per port, in the order in which the
-REQ flits arrive at RXREQ, which is the request order. It takes the
-lowest-numbered free entry, and holds it from its REQ flit until its last
-response flit has been sent and its last data flit has arrived. DBIDResp
-and ReadReceipt are sent at once. Requests then pass one issue point in request order, each
-once every data flit it needs has arrived (a request without data at once).
-An executed request enters the AMO unit there, and the others complete
-there. The serial order at a word therefore follows the request order, even
-when write data arrives in another order. A completion is sent only after
-its operation has executed, never combined with DBIDResp, so a write needs
-two TXRSP flits. The DBIDResp or ReadReceipt of a request leaves before any
-other response of it on either channel, and its other TXRSP responses leave
-in the order of the tables above.
+Every request takes one of the port's tracker entries (CHI entries in the
+preset table) in the order in which the REQ flits arrive at RXREQ, which is
+the request order. It takes the lowest-numbered free entry, and holds it
+from its REQ flit until its last response flit has been sent and its last
+data flit has arrived. DBIDResp and ReadReceipt are sent at once. Requests
+then pass one issue point in request order, each once every data flit it
+needs has arrived (a request without data at once). An executed request
+enters the AMO unit there, and the others complete there. The serial order
+at a word therefore follows the request order, even when write data arrives
+in another order. A completion is sent only after its operation has
+executed, never combined with DBIDResp, so a write needs two TXRSP flits.
+The DBIDResp or ReadReceipt of a request leaves before any other response of
+it on either channel, and its other TXRSP responses leave in the order of
+the tables above.
 
 Left free are the order between responses of different requests, and which
 of a waiting DBIDResp and a waiting completion goes first on TXRSP, except
@@ -1521,12 +1520,26 @@ Counters and error records
 
 Each slice counts its CHI requests in CHI_OP and CHI_ERR (see the APB
 registers). CHI_OP counts the requests that reached the AMO unit, whether
-they complete with OK or with an error from an uncorrectable word. CHI_ERR counts the requests whose completion
-carries DERR or NDERR, once per request. Both count a request no later than
-two cycles after its completion has left the port. An operation that
-executed before a chi_rst_ni is counted in CHI_OP although its completion is
-never sent. Tile AMOs are counted in AMO only, and CHI operations in CHI_OP
-only.
+they complete with OK or with an error from an uncorrectable word. CHI_ERR
+counts the requests whose completion carries DERR or NDERR, once per
+request. Tile AMOs are counted in AMO only, and CHI operations in CHI_OP
+only. An operation that executed before a chi_rst_ni is counted in CHI_OP
+although its completion is never sent.
+
+A counter holds a request from the cycle given below, and an APB read whose
+setup phase falls in that cycle or later returns it. CHI_OP holds it no
+later than the cycle after the one in which the first flit of its
+completion is valid at the pins. CHI_ERR takes at most one request per
+cycle. It holds a request from the third cycle after the one in which the
+last flit of its completion is valid at the pins (the last Comp, CompCMO or
+Persist on TXRSP, or the last CompData or DataSepResp flit on TXDAT), or
+from the cycle after the request counted before it, whichever is later.
+When a Comp and a CompData that both carry an error leave in one cycle, one
+of the two requests is therefore counted in the third cycle after it and the
+other in the fourth. chi_rst_ni discards the requests that wait in this
+way, so CHI_ERR may miss a request that is counted later than the third
+cycle when chi_rst_ni is asserted after its completion has left and before
+it is counted.
 
 The port logs a ChiRefused record for every refused request and for every
 request with poisoned write data. Its slice field is the port's slice, its

@@ -36,6 +36,7 @@ cmg_range_home          per slice  4 domains of 32 held and 32 waiting ranges
 cmg_amo_unit            per slice  16 KiB sync SRAM with SECDED, AMO pipeline
 cmg_waiter              per slice  256 wait-on-address entries
 cmg_barrier             per slice  64 barriers with sense reversal
+cmg_chi_port_top        per slice  CHI completer port, link and port joined
 cmg_chi_link            per slice  CHI link layer, credits, activation
 cmg_chi_port            per slice  CHI request decode, tracker, responses
 cmg_recovery_log        one        error log FIFO fed by a round-robin funnel
@@ -91,8 +92,9 @@ meets no send, forward or response in that cycle.
 Home slice
 ----------
 
-``cmg_slice`` contains only instances and wiring. Its own logic sits in the
-modules below, each of which is laid out on its own.
+Most of the slice's logic sits in the modules below, each of which is laid
+out on its own. ``cmg_slice`` itself holds only the logic that joins the CHI
+port to the AMO unit (see CHI completer port).
 
 ==================  ====================================================
 module              job
@@ -102,7 +104,6 @@ cmg_slice_local     PURGE_DONE once every unit has passed the PURGE
 cmg_slice_merge     round-robin merge of the unit answers onto the NI
 cmg_slice_events    OR of the unit events, registered for ``cmg_csr``
 cmg_slice_errors    error records of the units, queued for the log
-cmg_slice_amo_arb   round-robin between mesh and CHI requests at the AMO unit
 ==================  ====================================================
 
 ``cmg_slice_dispatch`` pushes a request into the queue of the unit that
@@ -110,12 +111,12 @@ serves its message type. The queue-lock queue holds four requests and the
 others two. A message code with no unit goes to the ``cmg_slice_local``
 queue, where it is dropped. A PURGE enters every unit queue in the same
 cycle, so in each unit it follows every earlier request of the tile, and it
-waits until all five queues have room. Each unit drives only its own fields
-of the event struct, so ``cmg_slice_events`` ORs them and registers the
-result, which reaches the register block one cycle after the unit event.
-Error records from the slices reach ``cmg_recovery_log`` through a
-registered round-robin funnel, which drops a record when the log is full and
-counts the drop.
+waits until all five queues have room. Each of the five units and the CHI
+port drives only its own fields of the event struct, so ``cmg_slice_events``
+ORs the six sources and registers the result, which reaches the register
+block one cycle after the unit event. Error records from the slices reach
+``cmg_recovery_log`` through a registered round-robin funnel, which drops a
+record when the log is full and counts the drop.
 
 Network
 =======
@@ -950,7 +951,9 @@ Slice ports
 -----------
 
 ``cmg_slice`` takes the flit types ``req_flit_t``, ``fwd_flit_t`` and
-``rsp_flit_t`` as type parameters and ``Cfg`` as its configuration.
+``rsp_flit_t`` of the mesh and ``chi_req_flit_t``, ``chi_rsp_flit_t`` and
+``chi_dat_flit_t`` of the CHI port as type parameters and ``Cfg`` as its
+configuration.
 
 =================================  ======  ===================  ==============================================
 port                               dir     type                 meaning
@@ -969,14 +972,21 @@ mem_init_done_o                    out     logic                the sync memory 
 ecc_used_o                         out     logic                the armed ECC injection was applied, so the
                                                                 CSR block clears ECC_CTRL[31]
 err_valid_o, err_ready_i, err_o    out/in  cmg_err_rec_t        error records toward the log funnel
-err_drop_o                         out     [1:0]                error records dropped at the slice's own
+err_drop_o                         out     [2:0]                error records dropped at the slice's own
                                                                 queues in this cycle, added to
                                                                 ERRLOG_STATUS[15:8]
+chi_rst_ni                         in      logic                synchronized reset of the CHI port
+chi_node_id_i                      in      [10:0]               node ID of the CHI port (strap)
+chi_rx*, chi_tx*                   in/out  CHI flits and logic  the CHI pins of the slice, as listed in the
+                                                                interface specification
 =================================  ======  ===================  ==============================================
 
-The slice merges the error records of the queue-lock home, the AMO unit and
-the waiter into its error queue round-robin, and a record that meets a full
-queue is dropped and counted through ``err_drop_o``, never held.
+The slice takes the error records of four sources, the queue-lock home,
+the AMO unit, the waiter and the CHI port. Each source has a queue of 4
+records of its own, and the queue heads are merged round-robin toward the
+log funnel. A record that meets a full queue is dropped and counted through
+``err_drop_o``, never held. All four can drop in one cycle, so
+``SliceDropW`` is 3 bits.
 
 Range home
 ==========
@@ -1397,33 +1407,37 @@ figures of both units are in the README.
 CHI completer port
 ==================
 
-Each slice holds a CHI completer port in two units, ``cmg_chi_link`` and
-``cmg_chi_port``, placed inside ``cmg_slice``. The port feeds the slice's AMO
-unit through a round-robin arbiter at the unit's input, next to the requests
-from the mesh, and the AMO unit returns the answers of CHI operations to the
-port on an output of their own. What the port does at its pins is defined in
-the Camiguin-SYNC interface specification, section CHI far-atomic completer
-port. The two units are written and tested on benches of their own, but no
-build contains them yet, and nothing in this section has been measured at
-the top level or in layout.
+Every slice of both builds holds a CHI completer port, ``cmg_chi_port_top``,
+which joins the two units ``cmg_chi_link`` and ``cmg_chi_port``. The port
+feeds the slice's AMO unit through a round-robin arbiter at the unit's
+input, next to the requests from the mesh, and the AMO unit returns the
+answers of CHI operations to the port on an output of their own. What the
+port does at its pins is defined in the Camiguin-SYNC interface
+specification, section CHI far-atomic completer port.
 
-=================  ============================================================
-module             job
-=================  ============================================================
-cmg_chi_link       link layer of RXREQ, RXDAT, TXRSP and TXDAT: input and
-                   output flit registers, L-credit counters, activation and
-                   deactivation, link flits, FLITPEND and TXSACTIVE
-cmg_chi_port       request decode, tracker of 32 entries with a data slot each,
-                   issue in request order, answer intake, response and data
-                   flit build, errors, the two resets
-cmg_slice_amo_arb  round-robin choice between the mesh's AMO queue and the
-                   port's issue register at the AMO unit's input
-=================  ============================================================
+================  ============================================================
+module            job
+================  ============================================================
+cmg_chi_port_top  the link and the port, and the register of the port's error
+                  record
+cmg_chi_link      link layer of RXREQ, RXDAT, TXRSP and TXDAT: input and
+                  output flit registers, L-credit counters, activation and
+                  deactivation, link flits, FLITPEND and TXSACTIVE
+cmg_chi_port      request decode, tracker with a data slot per entry, issue
+                  in request order, answer intake, response and data flit
+                  build, errors, the two resets
+cmg_slice         round-robin choice between the mesh's AMO queue and the
+                  port's issue register at the AMO unit's input, the count of
+                  CHI operations in the AMO unit, the ChiRefused records
+================  ============================================================
 
-``cmg_slice`` gains the CHI pins of its slice and a ``cmg_rst_sync`` (2
-stages) for chi_rst_ni, whose output resets both CHI units. ``cmg_chi_pkg``
-holds the flit structs, the opcodes and the tracker types. The flit structs
-reach ``cmg_slice`` and both units as type parameters.
+``cmg_top`` passes the chi_rst_ni of each slice through a ``cmg_rst_sync`` of
+``Cfg.reset_sync_stages`` stages (2 in every preset), whose output resets
+both CHI units. ``cmg_chi_pkg`` holds the flit structs, the opcodes and the
+tracker types. The flit structs reach ``cmg_top``, ``cmg_slice`` and both
+units as type parameters, and ``cmg_top``, ``cmg_small`` and ``cmg_large``
+carry the CHI pins of every slice as unpacked arrays indexed by the slice
+number.
 
 Link layer
 ----------
@@ -1462,7 +1476,7 @@ Four credit counters of 4 bits hold the credits on each channel. On the
 receive side they count the credits given to the partner and not yet used by
 a protocol flit or returned by a link flit. REQ credits are drawn from a
 pool of tracker entries that the port offers with one ``req_credit_i`` pulse
-per free entry, each entry once, and all 32 after chi_rst_ni. A REQ credit
+per free entry, each entry once, and every entry after chi_rst_ni. A REQ credit
 is sent, one per cycle, in receive RUN while the pool is not empty, the REQ
 count is below 15 and ``req_hold_i`` is low. Each credit takes one entry
 from the pool, and a ReqLCrdReturn link flit puts it back, so the pool and
@@ -1507,11 +1521,16 @@ cycle t lets a flit reach the pins in cycle t + 3 at the earliest.
 Tracker
 -------
 
-The tracker has 32 entries and 32 data slots of 128 bits, all in flops. The
-slots are not a ``cmg_ram_1r1w``, because the issue stage reads the slot of
-the order queue's head in the cycle after the slot was written, and the
-registered read of the wrapper would add a cycle to every operation. An
-entry holds:
+The tracker has ``Cfg.chi_entries`` entries, each with a data slot of 128
+bits, all in flops. The small and large presets have 32 entries, and
+``CmgCfgReduced``, at which the port is laid out, has 16. The entry index,
+which is also the DBID, and the entry counts keep the widths of 32 entries
+(``ChiTrackerEntries`` in ``cmg_chi_pkg``), so 32 is the largest size. At
+either size the link keeps at most 15 REQ credits out, and never more than
+the free entries. The slots are not a ``cmg_ram_1r1w``, because the issue
+stage reads the slot of the order queue's head in the cycle after the slot
+was written, and the registered read of the wrapper would add a cycle to
+every operation. An entry holds:
 
 ====================================  ==============  =================================================
 field                                 bits            meaning
@@ -1540,14 +1559,14 @@ the link. The lowest-numbered free entry is picked one cycle ahead by a
 priority tree over the free entries, so allocation takes no search in the
 decode cycle.
 
-Four queues of 32 entry indices keep the order of work. The order queue
-holds every entry in request order until it passes the issue point. The
-early queue holds the entries that owe a DBIDResp or ReadReceipt. The
-response queue holds the entries that owe Comp, CompCMO or Persist, and the
-data queue the entries that owe CompData or DataSepResp, together with the
-status and the 64-bit value of the answer. Each queue has room for every
-entry, so no push ever waits, and the AMO unit's answers never wait on the
-partner's credits.
+Four queues of entry indices keep the order of work. The order queue holds
+every entry in request order until it passes the issue point. The early
+queue holds the entries that owe a DBIDResp or ReadReceipt. The response
+queue holds the entries that owe Comp, CompCMO or Persist, and the data
+queue the entries that owe CompData or DataSepResp, together with the status
+and the 64-bit value of the answer. Each queue has room for every entry, so
+no push ever waits, and the AMO unit's answers never wait on the partner's
+credits.
 
 Request and data flow
 ---------------------
@@ -1654,27 +1673,64 @@ An AtomicLoad holds its entry from decode to the cycle in which its CompData
 enters the output register, t + 10 cycles with a partner turnaround of t,
 and its REQ credit is outstanding for up to t cycles before that. At t = 4 a
 stream at one operation per cycle keeps about 14 entries and 5 credits in
-use, inside the 32 entries and 15 credits. A write stream is limited to one
-per 2 cycles by its two TXRSP flits.
+use, inside the 15 credits and the 16 entries of the reduced preset. A write
+stream is limited to one per 2 cycles by its two TXRSP flits.
+
+Error records and strobes
+-------------------------
+
+The tracker raises its error record when a refused entry, or one with
+poisoned write data, completes at the issue point. The record holds
+Addr[18:0], the opcode and the reason. Such an entry completes only in a
+cycle in which neither an answer of the AMO unit nor a drained entry takes
+the one completion of the cycle, so the record's valid depends on
+``chi_ans_i`` through the answer check. In the first layout of the port, at
+32 entries, this path from the answer input to the record output missed
+setup by 101.6 ps under the port budgets of the constraints.
+``cmg_chi_port_top`` therefore registers the record, the valid on chi_rst_ni
+and the fields loaded with it, and the record reaches the slice's error
+queue one cycle after its completion. No response waits for it. The slice
+logs it as ChiRefused with the port's slice, tile zero and the record's 30
+bits in addr, as the interface specification lists them.
+
+The response side strobes ``error_o`` for every request whose completion
+carries DERR or NDERR, in the cycle after the link takes the last TXRSP
+completion flit or the last TXDAT flit of the request, which is the cycle
+in which that flit is at the pins. TXRSP and TXDAT can each finish such a
+request in one cycle, and a single strobe would count the two as one. A
+backlog count of ``ChiEntryCountW`` bits therefore keeps the errors not yet
+strobed. In every cycle the strobe register is set while the backlog plus
+the new errors is not zero, and the backlog takes that sum less one. The
+second error of a cycle is strobed one cycle later, and each further cycle
+with two errors delays the strobes behind it by one more. An assertion
+checks that the backlog never exceeds the tracker entries.
+
+The strobe is the sixth event source of the slice and drives only
+``chi_err``. The slice's event register, the input register of ``cmg_csr``
+and the counter itself add a cycle each, so CHI_ERR holds a request from the
+third cycle after the cycle in which its completion is at the pins. The AMO
+unit strobes ``chi_op`` in the cycle in which the answer leaves it, two
+cycles before the completion can be at the pins, so CHI_OP holds the
+request no later than the cycle after.
 
 Port resets
 -----------
 
-Every flop of both CHI units is reset by the synchronized chi_rst_ni, except
-the 3-bit generation, which is reset only while both rst_ni and chi_rst_ni
-are low. The generation advances in the first cycle in which either
-synchronized reset is active after a cycle in which neither was, and every
-request in the issue register carries it in its tag.
+Every control flop of the port is reset by the synchronized chi_rst_ni,
+except the 3-bit generation, which is reset only while both rst_ni and
+chi_rst_ni are low. The generation advances in the first cycle in which
+either synchronized reset is active after a cycle in which neither was, and
+every request in the issue register carries it in its tag.
 
 After chi_rst_ni the port holds REQ credits back until every CHI operation
-that it issued before the reset has left the AMO unit. ``cmg_slice`` keeps a
-3-bit count of the CHI operations inside the AMO unit, which is more than
-the unit's stages and hold register can take. The count goes up in a cycle
-in which the arbiter's grant of the port's issue register is taken and down
-in a cycle in which ``chi_ans_valid_o`` is high, and both can happen in one
-cycle. It is reset by rst_ni with the AMO unit, and chi_rst_ni does not
-touch it. Its registered zero flag reaches the port as ``chi_amo_idle_i``.
-The port's drain flag is set by chi_rst_ni (its reset value is 1) and
+that it issued before the reset has left the AMO unit. ``cmg_slice`` counts
+the CHI operations inside the AMO unit in a register of ``ChiEntryCountW``
+bits (6), far more than the unit's stages and hold register can take. The
+count goes up in a cycle in which the arbiter takes the port's request and
+down in a cycle in which ``chi_ans_valid_o`` is high, and both can happen in
+one cycle. It is reset by rst_ni with the AMO unit, and chi_rst_ni does not
+touch it. ``chi_amo_idle_i`` of the port is high while the count register is
+zero. The port's drain flag is set by chi_rst_ni (its reset value is 1) and
 cleared in the first cycle in which ``chi_amo_idle_i`` is high, and
 ``req_hold_i`` is high while it is set. The partner holds no REQ credit
 after chi_rst_ni, so no new CHI operation can enter the AMO unit while the
@@ -1690,8 +1746,8 @@ cycle, REQ credits stop, and the issue register is emptied. A killed entry
 pushes its completions with NDERR when it reaches the issue point, or at
 once if it was already issued. The first entry that arrives after the
 synchronized reset has ended waits in the issue register until init_done is
-seen high, with the later ones behind it, and REQ credits resume then. The error records and counter strobes of killed
-entries are not produced.
+seen high, with the later ones behind it, and REQ credits resume then. The
+error records and counter strobes of killed entries are not produced.
 
 The link flops keep the link up through rst_ni, because they are on the
 port's own reset. The AMO unit's answer register is on rst_ni, so an answer
@@ -1699,10 +1755,14 @@ that was in flight at the reset is lost, which the killed marking covers.
 rst_ni also clears the count, so a drain that a chi_rst_ni started ends
 with it.
 
-AMO unit changes
-----------------
+chi_rst_ni also clears the error backlog of the response side. A request
+whose strobe still waits there when chi_rst_ni is asserted is not counted
+in CHI_ERR, although its completion has left the port.
 
-The AMO unit's request input becomes ``cmg_amo_in_t``. For a request from
+CHI operations in the AMO unit
+------------------------------
+
+The AMO unit's request input is ``cmg_amo_in_t``. For a request from
 the mesh, the slice fills it from the request flit, with the header fields
 as in ``cmg_hdr_t`` and the operation fields as in the AMO request view. The
 port fills it directly, and its request never travels as a flit.
@@ -1728,12 +1788,12 @@ operand    64    ARG0                            as above
 compare    64    ARG1                            as above
 =========  ====  ==============================  ================================
 
-The struct is 181 bits. The tile agent still refuses an AMO opcode above 10
+The struct is 181 bits. The tile agent refuses an AMO opcode above 10
 with MISUSE, so STORE_MASKED reaches the AMO unit from the port only.
 
-``cmg_amo_alu`` gains STORE_MASKED, whose new word takes the operand's
+``cmg_amo_alu`` has STORE_MASKED, whose new word takes the operand's
 bytes where byte_mask is set and the old bytes elsewhere, and whose changed
-flag looks at the masked bytes only. It also gains the Endian reversal.
+flag looks at the masked bytes only. It also has the Endian reversal.
 For ADD, SMIN, SMAX, UMIN and UMAX with endian set, the corrected old value
 and the operand are byte-reversed within the operation size before the
 operation, and the new value is reversed back before it leaves the execute
@@ -1747,32 +1807,40 @@ registered from s2 onto ``chi_ans_valid_o`` and ``chi_ans_o`` (tag, an
 uncorrectable flag and the 64-bit old value), which have no ready because
 the port always takes them. It still counts toward the queue room while it
 is in s1 and s2, which costs nothing at the rates above. Its ECC events are
-logged as ChiEccCorrected and ChiEccFatal with tile zero, it strobes
-``chi_op`` instead of ``amo`` in ``event_o``, and its wakes reach the waiter
-as those of a tile's AMO.
+logged as ChiEccCorrected and ChiEccFatal with the word's sync byte address
+and tile zero, it strobes ``chi_op`` instead of ``amo`` in ``event_o`` in the
+cycle in which its answer leaves, and its wakes reach the waiter as those of
+a tile's AMO.
 
-Slice changes
--------------
+Connection in the slice
+-----------------------
 
-``cmg_slice_amo_arb`` sits between the dispatch's AMO queue and the AMO
-unit. When both the queue head and the port's issue register are valid, it
-grants them in turn, and it moves its pointer only when a grant is taken.
-Its choice depends on the two valid flags and the pointer, and the AMO
-unit's ready depends on registers only, so the port sees whether its
-request was taken within the cycle. A PURGE from the mesh passes the arbiter
-like any other request of the AMO queue, so it still follows every earlier
-request of its tile.
+``cmg_slice`` offers the AMO unit either the head of the dispatch's AMO
+queue, filled into ``cmg_amo_in_t`` as in the table above, or the port's
+issue register. The round-robin choice between the two is logic of
+``cmg_slice`` itself. A source that is valid alone is offered to the unit.
+When both are valid, a preference flop picks one, and after a cycle in which
+both waited and the unit took one of them, the flop names the other, so the
+loser goes first next time. The flop changes in no other cycle, and its
+reset value gives the mesh the first turn. The choice depends on the two
+valid flags and the flop, and the AMO unit's ready depends only on
+registers (its own and the waiter's room flag), so the port sees within the
+cycle whether its request was taken. An assertion checks that no source is
+taken twice in a row while both wait. A PURGE from the mesh passes the
+choice like any other request of the AMO queue, so it still follows every
+earlier request of its tile.
 
-The answer split is wiring. Tile answers leave the AMO unit on its response
-port to ``cmg_slice_merge`` as before, and CHI answers on ``chi_ans_o`` to
-the port. ``cmg_slice`` also keeps the count of CHI operations in the AMO
-unit and drives ``chi_amo_idle_i`` of the port, as described under port
-resets. The port becomes a fourth source of ``cmg_slice_errors``, so the
-drop count ``SliceDropW`` grows to 3 bits. ``cmg_slice_event_t`` gains the
-strobes ``chi_op``, from the AMO unit, and ``chi_err``, from the port when a
-completion with DERR or NDERR leaves, and ``cmg_csr`` counts them in CHI_OP
-and CHI_ERR.
+The answers need no logic. Tile answers leave the AMO unit on its response
+port to ``cmg_slice_merge``, and CHI answers go from ``chi_ans_valid_o`` and
+``chi_ans_o`` straight to ``chi_ans_valid_i`` and ``chi_ans_i`` of the port,
+with no register and no ready. The count of CHI operations that drives the
+port's ``chi_amo_idle_i`` is described under port resets.
 
+The port's registered record is the fourth source of ``cmg_slice_errors``,
+after the queue-lock home, the AMO unit and the waiter, and its error strobe
+is the sixth source of ``cmg_slice_events``, after the five units.
+``cmg_csr`` counts ``chi_op`` and ``chi_err`` of each slice in CHI_OP and
+CHI_ERR.
 
 Barrier unit
 ============
@@ -2006,11 +2074,12 @@ Whole builds
 
 ``make synth`` synthesizes one build (``SYNTH_TOP``, cmg_large unless set).
 The units cmg_range_home, cmg_waiter, cmg_barrier, cmg_tile_agent,
-cmg_noc_router, cmg_amo_unit, cmg_qlock_home, cmg_csr and cmg_recovery_log
-are synthesized as jobs of their own with the build's preset, ``SYNTH_JOBS``
-at a time (2 unless set). The job of the top holds them as black boxes, so
-it contains the glue, the network interfaces, the slice dispatch, the
-response merge, the error funnel and the reset synchronizers. slang
+cmg_noc_router, cmg_amo_unit, cmg_qlock_home, cmg_csr, cmg_recovery_log and
+cmg_chi_port_top are synthesized as jobs of their own with the build's
+preset, ``SYNTH_JOBS`` at a time (2 unless set). The job of the top holds
+them as black boxes, so it contains the glue, the network interfaces, the
+slice dispatch, the response merge, the error funnel, the slice's choice and
+count at the AMO unit's input and the reset synchronizers. slang
 gives identical instances one body and every module is kept, so each
 distinct module and parameter set is mapped once. Mapping uses the flow's
 ABC area script (``ABC_AREA = 1``), a single pass, because the speed script
@@ -2089,14 +2158,16 @@ fakeregfile liberty, which has one corner only.
 An ASAP7 layout of 60,000 cells needs about 18 GB of the 24 GB of a build
 machine, and the detailed route of the whole router peaked at 14.7 GB. The
 waiter and the range home, each far past 40,000 cells at full size,
-therefore go at the reduced preset (``CmgCfgReduced``). The router and the
-tile agent, at about 41,000 and 50,000 cells, go whole, because a layout of
-their parts leaves the paths between them untimed (cases 10 and 18 of the
-Camiguin-SYNC design review). With ``PNR_ROUTE_LOCK`` set to a file,
-``run_pnr.sh`` runs to global route and then holds a lock on that file
-through the detailed route and the steps after it, so that layouts started
-side by side take the machine's memory for their detailed routes one at a
-time.
+therefore go at the reduced preset (``CmgCfgReduced``). So does the CHI port
+(``cmg_chi_port_top``, link and port together), with 16 tracker entries,
+because its layout at 32 entries (78,722 cells) did not fit in the machine's
+memory. The router and the tile agent, at about 41,000 and 50,000 cells, go
+whole, because a layout of their parts leaves the paths between them untimed
+(cases 10 and 18 of the Camiguin-SYNC design review). With
+``PNR_ROUTE_LOCK`` set to a file, ``run_pnr.sh`` runs to global route and
+then holds a lock on that file through the detailed route and the steps
+after it, so that layouts started side by side take the machine's memory for
+their detailed routes one at a time.
 
 ================  ===========================================
 unit              laid out as
@@ -2114,12 +2185,15 @@ cmg_qlock_home    whole
 cmg_barrier       whole
 cmg_waiter        reduced preset
 cmg_range_home    reduced preset
+cmg_chi_port_top  reduced preset
 ================  ===========================================
 
-cmg_slice holds only instances. The
-reset synchronizers, the per-tile doorbell and error-interrupt flops and the
-per-row configuration registers of cmg_top (492 cells in all) are not laid
-out, because each belongs to one tile or one row. The large build is
+The reset synchronizers of rst_ni and the tiles, the per-tile doorbell and
+error-interrupt flops and the per-row configuration registers of cmg_top
+(492 cells in all) are not laid out, because each belongs to one tile or
+one row. The same holds for the chi_rst_ni synchronizer of each slice. The
+logic of cmg_slice itself (the choice and count at the AMO unit's input and
+the ChiRefused record) is not laid out either. The large build is
 synthesized and timed only.
 
 The cells of a layout include the hold buffers of clock tree synthesis and

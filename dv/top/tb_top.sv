@@ -1,5 +1,5 @@
 module tb_top #(
-    parameter bit Large = 1'b0,
+    parameter bit Large   = 1'b0,
     parameter bit Reduced = 1'b0
 );
   import cmg_pkg::*;
@@ -45,6 +45,32 @@ module tb_top #(
   cmg_apb_req_t apb_req;
   cmg_apb_rsp_t apb_rsp;
 
+  // CHI port pins of every slice
+  logic chi_rst_n[NumSlices] = '{default: 1'b1};
+  logic [cmg_chi_pkg::ChiNodeIdW-1:0] chi_node_id[NumSlices];
+  logic chi_rxreq_flitpend[NumSlices];
+  logic chi_rxreq_flitv[NumSlices];
+  cmg_chi_pkg::cmg_chi_req_flit_t chi_rxreq_flit[NumSlices];
+  logic chi_rxreq_lcrdv[NumSlices];
+  logic chi_rxdat_flitpend[NumSlices];
+  logic chi_rxdat_flitv[NumSlices];
+  cmg_chi_pkg::cmg_chi_dat_flit_t chi_rxdat_flit[NumSlices];
+  logic chi_rxdat_lcrdv[NumSlices];
+  logic chi_txrsp_flitpend[NumSlices];
+  logic chi_txrsp_flitv[NumSlices];
+  cmg_chi_pkg::cmg_chi_rsp_flit_t chi_txrsp_flit[NumSlices];
+  logic chi_txrsp_lcrdv[NumSlices];
+  logic chi_txdat_flitpend[NumSlices];
+  logic chi_txdat_flitv[NumSlices];
+  cmg_chi_pkg::cmg_chi_dat_flit_t chi_txdat_flit[NumSlices];
+  logic chi_txdat_lcrdv[NumSlices];
+  logic chi_rxlinkactivereq[NumSlices];
+  logic chi_rxlinkactiveack[NumSlices];
+  logic chi_txlinkactivereq[NumSlices];
+  logic chi_txlinkactiveack[NumSlices];
+  logic chi_rxsactive[NumSlices];
+  logic chi_txsactive[NumSlices];
+
   string test_name = "top_csr_access";
   int unsigned seed = 1;
   longint unsigned max_cycles = 200000;
@@ -71,7 +97,31 @@ module tb_top #(
         .wake_o(wake),
         .irq_o(irq),
         .apb_req_i(apb_req),
-        .apb_rsp_o(apb_rsp)
+        .apb_rsp_o(apb_rsp),
+        .chi_rst_ni(chi_rst_n),
+        .chi_node_id_i(chi_node_id),
+        .chi_rxreq_flitpend_i(chi_rxreq_flitpend),
+        .chi_rxreq_flitv_i(chi_rxreq_flitv),
+        .chi_rxreq_flit_i(chi_rxreq_flit),
+        .chi_rxreq_lcrdv_o(chi_rxreq_lcrdv),
+        .chi_rxdat_flitpend_i(chi_rxdat_flitpend),
+        .chi_rxdat_flitv_i(chi_rxdat_flitv),
+        .chi_rxdat_flit_i(chi_rxdat_flit),
+        .chi_rxdat_lcrdv_o(chi_rxdat_lcrdv),
+        .chi_txrsp_flitpend_o(chi_txrsp_flitpend),
+        .chi_txrsp_flitv_o(chi_txrsp_flitv),
+        .chi_txrsp_flit_o(chi_txrsp_flit),
+        .chi_txrsp_lcrdv_i(chi_txrsp_lcrdv),
+        .chi_txdat_flitpend_o(chi_txdat_flitpend),
+        .chi_txdat_flitv_o(chi_txdat_flitv),
+        .chi_txdat_flit_o(chi_txdat_flit),
+        .chi_txdat_lcrdv_i(chi_txdat_lcrdv),
+        .chi_rxlinkactivereq_i(chi_rxlinkactivereq),
+        .chi_rxlinkactiveack_o(chi_rxlinkactiveack),
+        .chi_txlinkactivereq_o(chi_txlinkactivereq),
+        .chi_txlinkactiveack_i(chi_txlinkactiveack),
+        .chi_rxsactive_i(chi_rxsactive),
+        .chi_txsactive_o(chi_txsactive)
     );
   end else if (Reduced) begin : g_reduced
     cmg_top #(
@@ -91,7 +141,31 @@ module tb_top #(
         .wake_o(wake),
         .irq_o(irq),
         .apb_req_i(apb_req),
-        .apb_rsp_o(apb_rsp)
+        .apb_rsp_o(apb_rsp),
+        .chi_rst_ni(chi_rst_n),
+        .chi_node_id_i(chi_node_id),
+        .chi_rxreq_flitpend_i(chi_rxreq_flitpend),
+        .chi_rxreq_flitv_i(chi_rxreq_flitv),
+        .chi_rxreq_flit_i(chi_rxreq_flit),
+        .chi_rxreq_lcrdv_o(chi_rxreq_lcrdv),
+        .chi_rxdat_flitpend_i(chi_rxdat_flitpend),
+        .chi_rxdat_flitv_i(chi_rxdat_flitv),
+        .chi_rxdat_flit_i(chi_rxdat_flit),
+        .chi_rxdat_lcrdv_o(chi_rxdat_lcrdv),
+        .chi_txrsp_flitpend_o(chi_txrsp_flitpend),
+        .chi_txrsp_flitv_o(chi_txrsp_flitv),
+        .chi_txrsp_flit_o(chi_txrsp_flit),
+        .chi_txrsp_lcrdv_i(chi_txrsp_lcrdv),
+        .chi_txdat_flitpend_o(chi_txdat_flitpend),
+        .chi_txdat_flitv_o(chi_txdat_flitv),
+        .chi_txdat_flit_o(chi_txdat_flit),
+        .chi_txdat_lcrdv_i(chi_txdat_lcrdv),
+        .chi_rxlinkactivereq_i(chi_rxlinkactivereq),
+        .chi_rxlinkactiveack_o(chi_rxlinkactiveack),
+        .chi_txlinkactivereq_o(chi_txlinkactivereq),
+        .chi_txlinkactiveack_i(chi_txlinkactiveack),
+        .chi_rxsactive_i(chi_rxsactive),
+        .chi_txsactive_o(chi_txsactive)
     );
   end else begin : g_small
     cmg_small u_dut (
@@ -105,7 +179,31 @@ module tb_top #(
         .wake_o(wake),
         .irq_o(irq),
         .apb_req_i(apb_req),
-        .apb_rsp_o(apb_rsp)
+        .apb_rsp_o(apb_rsp),
+        .chi_rst_ni(chi_rst_n),
+        .chi_node_id_i(chi_node_id),
+        .chi_rxreq_flitpend_i(chi_rxreq_flitpend),
+        .chi_rxreq_flitv_i(chi_rxreq_flitv),
+        .chi_rxreq_flit_i(chi_rxreq_flit),
+        .chi_rxreq_lcrdv_o(chi_rxreq_lcrdv),
+        .chi_rxdat_flitpend_i(chi_rxdat_flitpend),
+        .chi_rxdat_flitv_i(chi_rxdat_flitv),
+        .chi_rxdat_flit_i(chi_rxdat_flit),
+        .chi_rxdat_lcrdv_o(chi_rxdat_lcrdv),
+        .chi_txrsp_flitpend_o(chi_txrsp_flitpend),
+        .chi_txrsp_flitv_o(chi_txrsp_flitv),
+        .chi_txrsp_flit_o(chi_txrsp_flit),
+        .chi_txrsp_lcrdv_i(chi_txrsp_lcrdv),
+        .chi_txdat_flitpend_o(chi_txdat_flitpend),
+        .chi_txdat_flitv_o(chi_txdat_flitv),
+        .chi_txdat_flit_o(chi_txdat_flit),
+        .chi_txdat_lcrdv_i(chi_txdat_lcrdv),
+        .chi_rxlinkactivereq_i(chi_rxlinkactivereq),
+        .chi_rxlinkactiveack_o(chi_rxlinkactiveack),
+        .chi_txlinkactivereq_o(chi_txlinkactivereq),
+        .chi_txlinkactiveack_i(chi_txlinkactiveack),
+        .chi_rxsactive_i(chi_rxsactive),
+        .chi_txsactive_o(chi_txsactive)
     );
   end
 
@@ -151,8 +249,8 @@ module tb_top #(
         op = op_queue[t].pop_front();
         open_numbers.push_back(op.number);
         if (op.write) begin
-          open_tickets.push_back(u_core.write_start(op.id, op.addr, op.len, op.size, op.burst,
-                                                    op.data, op.strb));
+          open_tickets.push_back(u_core.write_start(
+                                 op.id, op.addr, op.len, op.size, op.burst, op.data, op.strb));
         end else begin
           open_tickets.push_back(u_core.read_start(op.id, op.addr, op.len, op.size, op.burst));
         end
@@ -171,8 +269,8 @@ module tb_top #(
             result.resp = u_core.resp.exists(ticket) ? u_core.resp[ticket] : 2'bxx;
             if (u_core.rdata.exists(ticket)) result.data = u_core.rdata[ticket];
             result.addr_cycle = u_core.addr_cycle.exists(ticket) ? u_core.addr_cycle[ticket] : 0;
-            result.w_last_cycle = u_core.w_last_cycle.exists(ticket) ?
-                u_core.w_last_cycle[ticket] : 0;
+            result.w_last_cycle = u_core.w_last_cycle.exists(ticket) ? u_core.w_last_cycle[ticket] :
+                0;
             result.r_first_valid_cycle = u_core.r_first_valid_cycle.exists(ticket) ?
                 u_core.r_first_valid_cycle[ticket] : 0;
             result.done_cycle = u_core.done_cycle[ticket];
@@ -204,6 +302,135 @@ module tb_top #(
       .apb_rsp_i(apb_rsp)
   );
 
+  // CHI partners, one per slice
+  typedef struct {
+    int unsigned                       number;
+    cmg_chi_partner_pkg::chi_request_t request;
+  } chi_post_t;
+
+  chi_post_t chi_queue[NumSlices][$];
+  cmg_chi_partner_pkg::chi_record_t chi_results[int unsigned];
+  int unsigned next_chi = 1;
+  bit chi_deactivate[NumSlices] = '{default: 1'b0};
+
+  // partner knobs, copied into every partner each cycle
+  int unsigned chi_knob_turnaround_min[NumSlices] = '{default: 1};
+  int unsigned chi_knob_turnaround_max[NumSlices] = '{default: 1};
+  bit chi_knob_withhold_rsp[NumSlices] = '{default: 1'b0};
+  bit chi_knob_withhold_dat[NumSlices] = '{default: 1'b0};
+  int unsigned chi_knob_credit_stall[NumSlices] = '{default: 0};
+  int unsigned chi_knob_req_gap[NumSlices] = '{default: 0};
+  int unsigned chi_knob_dat_gap[NumSlices] = '{default: 0};
+  int unsigned chi_knob_handshake_delay[NumSlices] = '{default: 0};
+  bit chi_knob_tx_hold[NumSlices] = '{default: 1'b0};
+  int unsigned chi_knob_deact[NumSlices] = '{default: 0};
+
+  // partner state, copied out because generate blocks need constant indices
+  int unsigned chi_partner_errors[NumSlices] = '{default: 0};
+  bit chi_partner_busy[NumSlices] = '{default: 1'b0};
+  bit chi_link_running[NumSlices] = '{default: 1'b0};
+  bit chi_link_stopped[NumSlices] = '{default: 1'b1};
+  int unsigned chi_partner_aborted[NumSlices] = '{default: 0};
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_chi
+    int unsigned open_numbers[$];
+    int unsigned open_tickets[$];
+
+    assign chi_node_id[s] = 11'h020 + s;
+
+    cmg_chi_partner u_partner (
+        .clk_i(clk),
+        .chi_rst_ni(chi_rst_n[s]),
+        .txsactive_o(chi_rxsactive[s]),
+        .rxsactive_i(chi_txsactive[s]),
+        .txlinkactivereq_o(chi_rxlinkactivereq[s]),
+        .txlinkactiveack_i(chi_rxlinkactiveack[s]),
+        .rxlinkactivereq_i(chi_txlinkactivereq[s]),
+        .rxlinkactiveack_o(chi_txlinkactiveack[s]),
+        .txreqflitpend_o(chi_rxreq_flitpend[s]),
+        .txreqflitv_o(chi_rxreq_flitv[s]),
+        .txreqflit_o(chi_rxreq_flit[s]),
+        .txreqlcrdv_i(chi_rxreq_lcrdv[s]),
+        .txdatflitpend_o(chi_rxdat_flitpend[s]),
+        .txdatflitv_o(chi_rxdat_flitv[s]),
+        .txdatflit_o(chi_rxdat_flit[s]),
+        .txdatlcrdv_i(chi_rxdat_lcrdv[s]),
+        .rxrspflitpend_i(chi_txrsp_flitpend[s]),
+        .rxrspflitv_i(chi_txrsp_flitv[s]),
+        .rxrspflit_i(chi_txrsp_flit[s]),
+        .rxrsplcrdv_o(chi_txrsp_lcrdv[s]),
+        .rxdatflitpend_i(chi_txdat_flitpend[s]),
+        .rxdatflitv_i(chi_txdat_flitv[s]),
+        .rxdatflit_i(chi_txdat_flit[s]),
+        .rxdatlcrdv_o(chi_txdat_lcrdv[s])
+    );
+
+    initial begin
+      u_partner.port_nid = 11'h020 + s;
+      u_model.chi_set_node(s, 11'h020 + s);
+    end
+
+    // hand queued requests to the partner and collect what it finished
+    always @(posedge clk) begin
+      u_partner.turnaround_min = chi_knob_turnaround_min[s];
+      u_partner.turnaround_max = chi_knob_turnaround_max[s];
+      u_partner.withhold_rsp = chi_knob_withhold_rsp[s];
+      u_partner.withhold_dat = chi_knob_withhold_dat[s];
+      u_partner.credit_stall_percent = chi_knob_credit_stall[s];
+      u_partner.req_gap_max = chi_knob_req_gap[s];
+      u_partner.dat_gap_max = chi_knob_dat_gap[s];
+      u_partner.handshake_delay_max = chi_knob_handshake_delay[s];
+      u_partner.tx_hold = chi_knob_tx_hold[s];
+      u_partner.deact_per_mille = chi_knob_deact[s];
+      if (chi_deactivate[s]) begin
+        u_partner.tx_deactivate();
+        chi_deactivate[s] = 1'b0;
+      end
+
+      while (chi_queue[s].size() != 0) begin
+        chi_post_t item;
+        item = chi_queue[s].pop_front();
+        open_numbers.push_back(item.number);
+        open_tickets.push_back(u_partner.start(item.request));
+      end
+
+      for (int i = open_tickets.size() - 1; i >= 0; i--) begin
+        if (u_partner.records[open_tickets[i]].done) begin
+          chi_results[open_numbers[i]] = u_partner.records[open_tickets[i]];
+          open_numbers.delete(i);
+          open_tickets.delete(i);
+        end
+      end
+
+      chi_partner_errors[s] <= u_partner.violations + u_partner.usage_errors;
+      chi_partner_busy[s] <= u_partner.work_pending() || open_tickets.size() != 0 ||
+          chi_queue[s].size() != 0;
+      chi_link_running[s] <= u_partner.link_running();
+      chi_link_stopped[s] <= u_partner.link_stopped();
+      chi_partner_aborted[s] <= u_partner.aborted_count;
+    end
+  end
+
+  // every flit to the model, responses first because a freed entry can be taken in the same cycle
+  always @(posedge clk) begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      if (!chi_rst_n[s]) begin
+        u_model.chi_port_reset(s);
+        if (chi_rxreq_lcrdv[s] || chi_rxdat_lcrdv[s] || chi_txrsp_flitpend[s] ||
+            chi_txrsp_flitv[s] || chi_txrsp_flit[s] != '0 || chi_txdat_flitpend[s] ||
+            chi_txdat_flitv[s] || chi_txdat_flit[s] != '0 || chi_rxlinkactiveack[s] ||
+            chi_txlinkactivereq[s] || chi_txsactive[s]) begin
+          error($sformatf("slice %0d CHI output high during chi_rst_ni", s));
+        end
+        continue;
+      end
+      if (chi_txrsp_flitv[s]) u_model.chi_txrsp(s, chi_txrsp_flit[s]);
+      if (chi_txdat_flitv[s]) u_model.chi_txdat(s, chi_txdat_flit[s]);
+      if (chi_rxdat_flitv[s]) u_model.chi_rxdat(s, chi_rxdat_flit[s]);
+      if (chi_rxreq_flitv[s]) u_model.chi_rxreq(s, chi_rxreq_flit[s]);
+    end
+  end
+
   // cycles spent in tile reset, so that a thread can tell that a reset met its operation
   longint unsigned tile_reset_cycles[NumTiles] = '{default: 0};
   always @(posedge clk) begin
@@ -217,8 +444,13 @@ module tb_top #(
     if (!rst_n && reset_edge_seen) begin
       for (int unsigned t = 0; t < NumTiles; t++) begin
         if (wait_req[t] || wake[t] || irq[t]) begin
-          error($sformatf("tile %0d wait_req %0d wake %0d irq %0d during rst_ni", t, wait_req[t],
-                          wake[t], irq[t]));
+          error($sformatf(
+                "tile %0d wait_req %0d wake %0d irq %0d during rst_ni",
+                t,
+                wait_req[t],
+                wake[t],
+                irq[t]
+                ));
         end
       end
     end
@@ -235,6 +467,9 @@ module tb_top #(
     int unsigned sum = test_errors + u_model.errors;
     for (int unsigned t = 0; t < NumTiles; t++) begin
       sum += core_errors[t];
+    end
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      sum += chi_partner_errors[s];
     end
     return sum;
   endfunction
@@ -266,7 +501,7 @@ module tb_top #(
   int unsigned gate_entries[NumTiles];
   for (genvar t = 0; t < NumTiles; t++) begin : g_stats
     always @(posedge clk) begin
-      core_errors[t] <= g_tile[t].u_core.protocol_errors + g_tile[t].u_ctrl.violations;
+      core_errors[t]  <= g_tile[t].u_core.protocol_errors + g_tile[t].u_ctrl.violations;
       gated_cycles[t] <= g_tile[t].u_ctrl.gated_cycles;
       gate_entries[t] <= g_tile[t].u_ctrl.entries;
     end
@@ -310,9 +545,9 @@ module tb_top #(
   function automatic void set_traffic(int unsigned t, int unsigned delay, int unsigned stall);
     knob_aw_delay[t] = delay;
     knob_ar_delay[t] = delay;
-    knob_w_delay[t] = delay;
-    knob_b_stall[t] = stall;
-    knob_r_stall[t] = stall;
+    knob_w_delay[t]  = delay;
+    knob_b_stall[t]  = stall;
+    knob_r_stall[t]  = stall;
   endfunction
 
   function automatic void set_gate(int unsigned t, bit enable, int unsigned ack_min,
@@ -346,8 +581,7 @@ module tb_top #(
   endfunction
 
   function automatic int unsigned post_write(int unsigned t, logic [AxiAddrW-1:0] addr,
-                                             logic [AxiDataW-1:0] data,
-                                             logic [AxiIdW-1:0] id = 0);
+                                             logic [AxiDataW-1:0] data, logic [AxiIdW-1:0] id = 0);
     return post(t, 1'b1, addr, 8'd0, 3'd3, AxiBurstIncr, '{data}, '{8'hff}, id);
   endfunction
 
@@ -359,7 +593,9 @@ module tb_top #(
   endfunction
 
   task automatic wait_result(int unsigned number, output axi_result_t result);
-    while (!results.exists(number)) begin
+    while (!results.exists(
+        number
+    )) begin
       @(posedge clk);
     end
     result = results[number];
@@ -394,8 +630,10 @@ module tb_top #(
     wait_result(post_write(t, reg_addr(w, offset), data), result);
     resp = result.resp;
     if (!result.aborted && expected >= 0 && resp !== 2'(expected)) begin
-      error($sformatf("tile %0d window %0d launch %0h answered %0d, expected %0d", t, w, offset,
-                      resp, expected));
+      error(
+          $sformatf(
+          "tile %0d window %0d launch %0h answered %0d, expected %0d", t, w, offset, resp, expected
+          ));
     end
   endtask
 
@@ -421,8 +659,8 @@ module tb_top #(
       wait_window(t, w, status);
     end while (status[3:0] == StPending);
     if (status[3:0] != StOk || !status[5]) begin
-      error($sformatf("tile %0d window %0d acquire of %0h ended with status %0h", t, w, lock,
-                      status));
+      error($sformatf("tile %0d window %0d acquire of %0h ended with status %0h", t, w, lock, status
+            ));
     end
   endtask
 
@@ -444,6 +682,73 @@ module tb_top #(
   task automatic csr_read(logic [ApbAddrW-1:0] addr, output logic [31:0] data);
     logic slverr;
     u_apb.read(addr, data, slverr);
+  endtask
+
+  // CHI access by slice, with requests built by any partner since the builders do not
+  // depend on the slice
+
+  logic [11:0] chi_txn_next = 12'h001;
+
+  function automatic logic [11:0] chi_txn();
+    chi_txn_next++;
+    return chi_txn_next - 1;
+  endfunction
+
+  function automatic int unsigned chi_post(int unsigned s,
+                                           cmg_chi_partner_pkg::chi_request_t request);
+    chi_post_t item;
+    item.number  = next_chi++;
+    item.request = request;
+    chi_queue[s].push_back(item);
+    return item.number;
+  endfunction
+
+  task automatic chi_wait(int unsigned number, output cmg_chi_partner_pkg::chi_record_t record);
+    while (!chi_results.exists(number)) @(posedge clk);
+    record = chi_results[number];
+  endtask
+
+  task automatic chi_run(int unsigned s, cmg_chi_partner_pkg::chi_request_t request,
+                         output cmg_chi_partner_pkg::chi_record_t record);
+    chi_wait(chi_post(s, request), record);
+  endtask
+
+  // the value that an atomic or a read returned, in the request's endianness
+  function automatic logic [63:0] chi_value(cmg_chi_partner_pkg::chi_record_t record);
+    int unsigned bytes = cmg_chi_partner_pkg::size_bytes(record.request.size);
+    if (record.request.opcode == cmg_chi_partner_pkg::ReqAtomicCompare) bytes = bytes / 2;
+    return cmg_chi_partner_pkg::take_value(
+        record.request.addr, bytes, record.request.endian, record.read_data[record.request.addr[5]]
+    );
+  endfunction
+
+  // A PrefetchTgt brings the partner's transmit link up, the port's follows, and both then
+  // stay up. It has no response and touches nothing.
+  function automatic void chi_link_up(int unsigned s);
+    void'(chi_post(s, g_chi[0].u_partner.new_request(cmg_chi_partner_pkg::ReqPrefetchTgt, chi_txn(),
+                                                     '0, 3'd0)));
+  endfunction
+
+  task automatic chi_reset(int unsigned s, int unsigned length = 4);
+    @(negedge clk);
+    chi_rst_n[s] = 1'b0;
+    repeat (length) @(posedge clk);
+    @(negedge clk);
+    chi_rst_n[s] = 1'b1;
+  endtask
+
+  // every partner idle, with no protocol violation, misuse or open transaction
+  task automatic chi_final_check(int unsigned limit = 5000);
+    bit busy;
+    for (int unsigned i = 0; i < limit; i++) begin
+      busy = 1'b0;
+      for (int unsigned s = 0; s < NumSlices; s++) busy |= chi_partner_busy[s];
+      if (!busy) break;
+      @(posedge clk);
+    end
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      if (chi_partner_busy[s]) error($sformatf("CHI partner %0d has open transactions", s));
+    end
   endtask
 
   // placement and lock search
@@ -561,8 +866,18 @@ module tb_top #(
   `include "tests/top_rw_latency.svh"
   `include "tests/top_rw_random.svh"
   `include "tests/top_murphi_rw.svh"
+  `include "tests/top_chi.svh"
+  `include "tests/top_chi_traffic.svh"
 
   task automatic group_test(string name);
+    if (chi_known(name)) begin
+      chi_test(name);
+      return;
+    end
+    if (chi_traffic_known(name)) begin
+      chi_traffic_test(name);
+      return;
+    end
 `ifdef TOP_RANGE
     if (range_known(name)) begin
       range_test(name);
@@ -639,16 +954,19 @@ module tb_top #(
     // rst_ni is low before the first edge; flops behind the reset synchronizer get no reset
     // edge when it powers up at zero, so they hold random values until the first edge
     #1 rst_n = 1'b0;
+    chi_rst_n = '{default: 1'b0};
     repeat (10) @(posedge clk);
 `ifdef TOP_QLOCK
     murphi_pre_reset(test_name);
 `endif
     @(negedge clk);
     rst_n = 1'b1;
+    chi_rst_n = '{default: 1'b1};
+    for (int unsigned s = 0; s < NumSlices; s++) chi_link_up(s);
 
     case (test_name)
 `ifdef TOP_QLOCK
-      "top_acquire_latency": test_acquire_latency();
+"top_acquire_latency": test_acquire_latency();
       "top_handoff_latency": test_handoff_latency();
       "top_release_races_forward": test_release_races_forward();
       "top_next_reuse_after_rel": test_next_reuse_after_rel();
@@ -670,6 +988,7 @@ module tb_top #(
       default: group_test(test_name);
     endcase
     repeat (20) @(posedge clk);
+    chi_final_check();
     finish();
   end
 

@@ -1522,11 +1522,10 @@ so the planned csr row has no line and was not drawn.
 CHI far-atomic completer port
 =============================
 
-The port's link layer and tracker are written and tested as units of their
-own. No build contains them yet, so nothing below runs at the top level, and
-the top-level tests of the port (every opcode, size, Endian and alias
-against the reference model, each reset alone, throughput, and the cases of
-review rows C1 to C6) are not written.
+Every slice of both builds contains the port. Its link layer and tracker
+are tested as units of their own on the benches and runs below, and the
+port as a whole through the CHI pins of ``cmg_top`` (see top-level CHI
+tests).
 
 .. list-table::
    :header-rows: 1
@@ -1591,6 +1590,16 @@ against chi_link_random, and the draw with seed 302 took them from every
 line of the four port modules and added rows M43 to M46 (two control, two
 data), each run against chi_port_random. All seven are killed.
 
+Top-level CHI tests
+-------------------
+
+The top-level tests of the port drive the CHI pins of every slice through
+the partner model and check the answers, the sync memory, the wakes of tile
+waiters, the error log and the CHI_OP and CHI_ERR counters against the
+reference model. They cover every opcode, size, Endian and alias, each reset
+alone, throughput, the cases of review rows C1 to C6 and a replay of each
+Murphi counterexample of the port. None of them is in the suite yet.
+
 Status
 ======
 
@@ -1601,4 +1610,5 @@ their reasons. The reader-writer model, tests, trace replays, cover points,
 proof and planted faults run in make test, make formal and make mutants. The
 qlock_home proof is bounded, and two of its cover points are reached only
 by a cover run outside make formal, as the subsections say. The CHI port is
-tested only as units, as its section says.
+in both builds, and its tests are the unit benches and the top-level tests
+that its section lists.

@@ -2190,11 +2190,11 @@ cmg_chi_port_top  reduced preset
 
 The reset synchronizers of rst_ni and the tiles, the per-tile doorbell and
 error-interrupt flops and the per-row configuration registers of cmg_top
-(492 cells in all) are not laid out, because each belongs to one tile or
-one row. The same holds for the chi_rst_ni synchronizer of each slice. The
-logic of cmg_slice itself (the choice and count at the AMO unit's input and
-the ChiRefused record) is not laid out either. The large build is
-synthesized and timed only.
+(492 cells in all) are not laid out, because each belongs to one tile or one
+row. Neither the chi_rst_ni synchronizer of each slice nor the logic of
+cmg_slice itself (the choice and count at the AMO unit's input and the
+ChiRefused record) is laid out. The large build is synthesized and timed
+only.
 
 The cells of a layout include the hold buffers of clock tree synthesis and
 leave out fill, decap and tap cells. A unit with many ports on few cells is

@@ -1526,20 +1526,20 @@ request. Tile AMOs are counted in AMO only, and CHI operations in CHI_OP
 only. An operation that executed before a chi_rst_ni is counted in CHI_OP
 although its completion is never sent.
 
-A counter holds a request from the cycle given below, and an APB read whose
-setup phase falls in that cycle or later returns it. CHI_OP holds it no
-later than the cycle after the one in which the first flit of its
-completion is valid at the pins. CHI_ERR takes at most one request per
-cycle. It holds a request from the third cycle after the one in which the
-last flit of its completion is valid at the pins (the last Comp, CompCMO or
-Persist on TXRSP, or the last CompData or DataSepResp flit on TXDAT), or
-from the cycle after the request counted before it, whichever is later.
-When a Comp and a CompData that both carry an error leave in one cycle, one
-of the two requests is therefore counted in the third cycle after it and the
-other in the fourth. chi_rst_ni discards the requests that wait in this
-way, so CHI_ERR may miss a request that is counted later than the third
-cycle when chi_rst_ni is asserted after its completion has left and before
-it is counted.
+A request is counted from the cycle given below, and an APB read whose
+setup phase falls in that cycle or later returns the new count. CHI_OP
+counts a request no later than the cycle after the one in which the first
+flit of its completion is valid at the pins. CHI_ERR counts at most one
+request per cycle. It counts a request in the third cycle after the one in
+which the last flit of its completion is valid at the pins (the request's
+last Comp, CompCMO or Persist on TXRSP, or its last CompData or DataSepResp
+flit on TXDAT), or in the cycle after the request counted before it,
+whichever is later. When a Comp and a CompData that both carry an error
+leave in one cycle, one of the two requests is therefore counted in the
+third cycle after it and the other in the fourth. chi_rst_ni discards the
+requests that wait in this way, so CHI_ERR may miss a request that would be
+counted later than the third cycle when chi_rst_ni is asserted after its
+completion has left and before it is counted.
 
 The port logs a ChiRefused record for every refused request and for every
 request with poisoned write data. Its slice field is the port's slice, its

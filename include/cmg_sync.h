@@ -170,6 +170,8 @@
 #define CMG_CNT_WAIT_MAX             0x20u
 #define CMG_CNT_ACQ_SHARED           0x24u
 #define CMG_CNT_DRAIN_GRANT          0x28u
+#define CMG_CNT_CHI_OP               0x2Cu
+#define CMG_CNT_CHI_ERR              0x30u
 
 /* register values and fields */
 #define CMG_ID_VALUE                 0x434D4753u
@@ -221,5 +223,8 @@
 #define CMG_ERR_ECC_FATAL            3u
 #define CMG_ERR_LEASE_EXPIRED        4u
 #define CMG_ERR_WAKE_DROPPED         5u
+#define CMG_ERR_CHI_REFUSED          6u
+#define CMG_ERR_CHI_ECC_CORRECTED    7u
+#define CMG_ERR_CHI_ECC_FATAL        8u
 
 #endif

@@ -33,7 +33,7 @@ module cmg_csr #(
   localparam int unsigned EccCheckW = 8;
 
   // event counters in register order
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     CountAcq,
     CountAcqContended,
     CountRangeBlocked,
@@ -41,10 +41,12 @@ module cmg_csr #(
     CountWait,
     CountBarrier,
     CountAcqShared,
-    CountDrainGrant
+    CountDrainGrant,
+    CountChiOp,
+    CountChiErr
   } count_e;
 
-  localparam int unsigned NumCounts = 8;
+  localparam int unsigned NumCounts = 10;
 
   localparam logic [RegW-1:0] BuildValue = RegW'({
     BuildSliceW'(NumSlices), BuildMeshW'(Cfg.mesh_y), BuildMeshW'(Cfg.mesh_x), BuildTileW'(NumTiles)
@@ -125,6 +127,8 @@ module cmg_csr #(
       CntWaitMax: slice_data = wait_max_q[slice_index];
       CntAcqShared: slice_data = count_q[slice_index][CountAcqShared];
       CntDrainGrant: slice_data = count_q[slice_index][CountDrainGrant];
+      CntChiOp: slice_data = count_q[slice_index][CountChiOp];
+      CntChiErr: slice_data = count_q[slice_index][CountChiErr];
       default: slice_defined = 1'b0;
     endcase
   end
@@ -353,6 +357,8 @@ module cmg_csr #(
     assign strobe[CountBarrier] = event_q[s].barrier;
     assign strobe[CountAcqShared] = event_q[s].acq_shared;
     assign strobe[CountDrainGrant] = event_q[s].drain_grant;
+    assign strobe[CountChiOp] = event_q[s].chi_op;
+    assign strobe[CountChiErr] = event_q[s].chi_err;
 
     for (genvar c = 0; c < NumCounts; c++) begin : gen_count
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -489,6 +495,57 @@ module cmg_csr #(
   for (genvar t = 0; t < NumTiles; t++) begin : gen_doorbell_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni) doorbell_o[t] |=> !doorbell_o[t])
     else $error("doorbell longer than one cycle");
+  end
+
+  // chi counters
+  logic chi_offset;
+
+  assign chi_offset = slice_offset == CntChiOp || slice_offset == CntChiErr;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      access && slice_hit && chi_offset |-> apb_rsp_o.pslverr == apb_req_i.pwrite)
+  else $error("CHI counter access answered with the wrong PSLVERR");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      access && slice_hit && slice_offset > CntChiErr |-> apb_rsp_o.pslverr)
+  else $error("offset beyond CHI_ERR accepted");
+
+  for (genvar s = 0; s < NumSlices; s++) begin : gen_chi_checks
+    for (genvar k = 0; k < 2; k++) begin : gen_count
+      localparam count_e Count = k == 0 ? CountChiOp : CountChiErr;
+      localparam logic [CsrSliceOffsetW-1:0] Offset = k == 0 ? CntChiOp : CntChiErr;
+
+      logic strobe;
+      logic [RegW-1:0] value;
+      logic strobe_q;
+      logic clear_q;
+      logic [RegW-1:0] value_q;
+
+      assign strobe = k == 0 ? event_q[s].chi_op : event_q[s].chi_err;
+      assign value  = count_q[s][Count];
+
+      always_ff @(posedge clk_i) begin
+        strobe_q <= strobe;
+        clear_q  <= counter_clear[s];
+        value_q  <= value;
+      end
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          access && !apb_req_i.pwrite && slice_hit && slice_index == SliceIndexW'(s)
+          && slice_offset == Offset |-> apb_rsp_o.prdata == value_q)
+      else $error("CHI counter of slice %0d read as another value", s);
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni) clear_q |-> value == RegW'(strobe_q))
+      else $error("CHI counter of slice %0d not restarted by a clear", s);
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !clear_q && value_q == '1 |-> value == '1)
+      else $error("CHI counter of slice %0d left saturation", s);
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !clear_q && value_q != '1 |-> value == value_q + RegW'(strobe_q))
+      else $error("CHI counter of slice %0d moved by other than its strobe", s);
+    end
   end
 `endif
 

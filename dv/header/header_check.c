@@ -143,6 +143,8 @@ static struct header_entry entries[] = {
     ENTRY(CMG_CNT_WAIT_MAX),
     ENTRY(CMG_CNT_ACQ_SHARED),
     ENTRY(CMG_CNT_DRAIN_GRANT),
+    ENTRY(CMG_CNT_CHI_OP),
+    ENTRY(CMG_CNT_CHI_ERR),
     ENTRY(CMG_ID_VALUE),
     ENTRY(CMG_VERSION_VALUE),
     ENTRY(CMG_BUILD_TILES_SHIFT),
@@ -184,6 +186,9 @@ static struct header_entry entries[] = {
     ENTRY(CMG_ERR_ECC_FATAL),
     ENTRY(CMG_ERR_LEASE_EXPIRED),
     ENTRY(CMG_ERR_WAKE_DROPPED),
+    ENTRY(CMG_ERR_CHI_REFUSED),
+    ENTRY(CMG_ERR_CHI_ECC_CORRECTED),
+    ENTRY(CMG_ERR_CHI_ECC_FATAL),
 };
 
 #define NUM_ENTRIES ((int)(sizeof(entries) / sizeof(entries[0])))

@@ -240,6 +240,8 @@ module tb_header;
     check("CMG_CNT_WAIT_MAX", CntWaitMax);
     check("CMG_CNT_ACQ_SHARED", CntAcqShared);
     check("CMG_CNT_DRAIN_GRANT", CntDrainGrant);
+    check("CMG_CNT_CHI_OP", CntChiOp);
+    check("CMG_CNT_CHI_ERR", CntChiErr);
 
     check("CMG_ID_VALUE", CmgIdValue);
     check("CMG_VERSION_VALUE", CmgVersionValue);

@@ -9,7 +9,9 @@ module tb_cmg_csr #(
   localparam int unsigned NumSlices = Cfg.num_slices;
   localparam int unsigned LogDepth = 16;
   localparam int unsigned WatchdogCycles = 200000;
-  localparam int unsigned NumCounts = 8;
+  localparam int unsigned NumCounts = 10;
+  localparam int unsigned ChiOp = 8;
+  localparam int unsigned ChiErr = 9;
 
   // counter offsets in model order
   localparam logic [5:0] CountOffset[NumCounts] = '{
@@ -20,7 +22,9 @@ module tb_cmg_csr #(
       6'h10,
       6'h14,
       6'h24,
-      6'h28
+      6'h28,
+      6'h2C,
+      6'h30
   };
 
   // register masks from the register map
@@ -31,31 +35,31 @@ module tb_cmg_csr #(
   localparam logic [31:0] MaskEccAddr = 32'h0001_FFFF;
   localparam logic [31:0] MaskEccCtrl = 32'h8000_00FF;
 
-  logic                   clk;
-  logic                   rst_ni;
-  logic                   rst_n;
+  logic                              clk;
+  logic                              rst_ni;
+  logic                              rst_n;
 
-  cmg_apb_req_t           apb_req;
-  cmg_apb_rsp_t           apb_rsp;
-  cmg_csr_cfg_t           cfg;
-  logic                   doorbell    [ NumTiles];
-  cmg_slice_event_t       slice_event [NumSlices];
-  logic                   init_done   [NumSlices];
-  logic                   mem_init_done[NumSlices];
-  logic                   ecc_used    [NumSlices];
-  logic                   err_valid   [NumSlices];
-  logic                   err_ready   [NumSlices];
-  cmg_err_rec_t           err_rec     [NumSlices];
-  logic                   tile_err_valid[NumTiles];
-  logic                   tile_err_ready[NumTiles];
-  cmg_err_rec_t           tile_err_rec[NumTiles];
-  logic             [1:0] slice_drop  [NumSlices];
-  logic                   log_valid;
-  logic                   log_pop;
-  cmg_err_rec_t           log_head;
-  logic             [7:0] log_count;
-  logic             [7:0] log_dropped;
-  logic                   err_irq;
+  cmg_apb_req_t                      apb_req;
+  cmg_apb_rsp_t                      apb_rsp;
+  cmg_csr_cfg_t                      cfg;
+  logic                              doorbell      [ NumTiles];
+  cmg_slice_event_t                  slice_event   [NumSlices];
+  logic                              init_done     [NumSlices];
+  logic                              mem_init_done [NumSlices];
+  logic                              ecc_used      [NumSlices];
+  logic                              err_valid     [NumSlices];
+  logic                              err_ready     [NumSlices];
+  cmg_err_rec_t                      err_rec       [NumSlices];
+  logic                              tile_err_valid[ NumTiles];
+  logic                              tile_err_ready[ NumTiles];
+  cmg_err_rec_t                      tile_err_rec  [ NumTiles];
+  logic             [SliceDropW-1:0] slice_drop    [NumSlices];
+  logic                              log_valid;
+  logic                              log_pop;
+  cmg_err_rec_t                      log_head;
+  logic             [           7:0] log_count;
+  logic             [           7:0] log_dropped;
+  logic                              err_irq;
 
   initial begin
     clk = 1'b0;
@@ -149,9 +153,9 @@ module tb_cmg_csr #(
       for (int c = 0; c < NumCounts; c++) begin
         model_count[s][c] = '0;
       end
-      model_sum[s] = '0;
+      model_sum[s]  = '0;
       model_snap[s] = '0;
-      model_max[s] = '0;
+      model_max[s]  = '0;
     end
     model_log.delete();
     model_dropped = 0;
@@ -183,7 +187,7 @@ module tb_cmg_csr #(
       default: ;
     endcase
     if (address >= 12'h100 && address < 12'h300 && address[1:0] == 2'b00
-        && address[5:0] <= 6'h28) begin
+        && address[5:0] <= 6'h30) begin
       slice = (address - 12'h100) / 12'h40;
       if (slice < NumSlices) return KindRo;
     end
@@ -234,6 +238,8 @@ module tb_cmg_csr #(
       6'h20: return model_max[slice];
       6'h24: return model_count[slice][6];
       6'h28: return model_count[slice][7];
+      6'h2C: return model_count[slice][ChiOp];
+      6'h30: return model_count[slice][ChiErr];
       default: return '0;
     endcase
   endfunction
@@ -253,9 +259,9 @@ module tb_cmg_csr #(
           for (int s = 0; s < NumSlices; s++) begin
             if (data[s]) begin
               for (int c = 0; c < NumCounts; c++) model_count[s][c] = '0;
-              model_sum[s] = '0;
+              model_sum[s]  = '0;
               model_snap[s] = '0;
-              model_max[s] = '0;
+              model_max[s]  = '0;
             end
           end
         end
@@ -360,6 +366,9 @@ module tb_cmg_csr #(
   localparam int unsigned HistoryDepth = 16;
 
   bit events_on;
+  bit others_on = 1'b1;
+  int chi_op_percent = 40;
+  int chi_err_percent = 20;
   logic [31:0] count_history[HistoryDepth][NumSlices][NumCounts];
   int unsigned history_at;
   bit [NumWaitSrcs-1:0] lane_on = '1;
@@ -386,6 +395,12 @@ module tb_cmg_csr #(
       cmg_slice_event_t next;
       next = '0;
       if (events_on && rst_n) begin
+        next.chi_op  = $urandom_range(0, 99) < chi_op_percent;
+        next.chi_err = $urandom_range(0, 99) < chi_err_percent;
+        if (next.chi_op && model_count[s][ChiOp] != '1) model_count[s][ChiOp]++;
+        if (next.chi_err && model_count[s][ChiErr] != '1) model_count[s][ChiErr]++;
+      end
+      if (events_on && others_on && rst_n) begin
         next.acq = $urandom_range(0, 2) == 0;
         next.acq_contended = $urandom_range(0, 3) == 0;
         next.range_blocked = $urandom_range(0, 4) == 0;
@@ -441,8 +456,8 @@ module tb_cmg_csr #(
   for (genvar i = 0; i < NumIn; i++) begin : gen_in
     if (i < NumSlices) begin : gen_slice
       assign err_valid[i] = in_valid[i];
-      assign err_rec[i] = in_rec[i];
-      assign in_ready[i] = err_ready[i];
+      assign err_rec[i]   = in_rec[i];
+      assign in_ready[i]  = err_ready[i];
     end else begin : gen_tile
       assign tile_err_valid[i-NumSlices] = in_valid[i];
       assign tile_err_rec[i-NumSlices] = in_rec[i];
@@ -506,7 +521,8 @@ module tb_cmg_csr #(
     end
     #1;
     for (int s = 0; s < NumSlices; s++) begin
-      slice_drop[s] = records_on && rst_n && $urandom_range(0, 40) == 0 ? 2'($urandom_range(1, 3)) : 2'd0;
+      slice_drop[s] = records_on && rst_n && $urandom_range(0, 40) == 0 ?
+          SliceDropW'($urandom_range(1, 2 ** SliceDropW - 1)) : '0;
     end
     offered = 0;
     for (int i = 0; i < NumIn; i++) begin
@@ -614,10 +630,18 @@ module tb_cmg_csr #(
 
   task automatic read_counters();
     for (int s = 0; s < NumSlices; s++) begin
-      for (int a = 0; a <= 12'h28; a += 4) begin
+      for (int a = 0; a <= 12'h3C; a += 4) begin
         check_access(12'h100 + 12'(s * 12'h40) + 12'(a), 1'b0, '0, '0);
       end
     end
+  endtask
+
+  // The design's counter assertions are held off over the edge after a preset,
+  // because a preset is no event that a counter can count.
+  task automatic checks_on_after_preset();
+    @(posedge clk);
+    #1;
+    $asserton(0, dut);
   endtask
 
   task automatic test_counters();
@@ -635,6 +659,7 @@ module tb_cmg_csr #(
     end
 
     // saturation, from counters preset near the top
+    $assertoff(0, dut);
     for (int s = 0; s < NumSlices; s++) begin
       for (int c = 0; c < NumCounts; c++) begin
         dut.count_q[s][c] = 32'hFFFF_FFF0;
@@ -644,7 +669,7 @@ module tb_cmg_csr #(
     end
     poke_value = 64'hFFFF_FFFF_FFF0_0000;
     ->poke_sum;
-    #1;
+    checks_on_after_preset();
     events_on = 1'b1;
     repeat (200) @(posedge clk);
     quiet(8);
@@ -700,7 +725,8 @@ module tb_cmg_csr #(
             if (agree) found = 1'b1;
           end
           if (!found) begin
-            fail($sformatf("slice %0d counters after a clear under traffic match no clear cycle", s));
+            fail($sformatf("slice %0d counters after a clear under traffic match no clear cycle", s
+                 ));
           end
           for (int c = 0; c < NumCounts; c++) model_count[s][c] = seen[c];
         end else begin
@@ -731,7 +757,7 @@ module tb_cmg_csr #(
   // every lane alone, then all three in one cycle with the largest values
   task automatic test_lanes();
     for (int l = 0; l < NumWaitSrcs; l++) begin
-      lane_on = NumWaitSrcs'(1) << l;
+      lane_on   = NumWaitSrcs'(1) << l;
       events_on = 1'b1;
       repeat ($urandom_range(50, 200)) @(posedge clk);
       quiet(8);
@@ -788,7 +814,9 @@ module tb_cmg_csr #(
       apb_transfer(base + 12'h18, 1'b0, '0, '0, low, slverr);
       // other registers between the two halves, the other slices' halves too
       // a low read of another slice stores only its own half
-      repeat ($urandom_range(0, 3)) begin
+      repeat ($urandom_range(
+          0, 3
+      )) begin
         logic [31:0] other;
         logic [11:0] address;
         address = 12'h100 + 12'($urandom_range(0, NumSlices - 1) * 12'h40) +
@@ -804,8 +832,8 @@ module tb_cmg_csr #(
       end
       if (!found) begin
         foreach (sum_history[s][k]) $display("history %0d: %016h", k, sum_history[s][k]);
-        fail($sformatf("slice %0d WAIT_SUM read as %08h_%08h, a value the sum never held", s,
-                       high, low));
+        fail($sformatf(
+             "slice %0d WAIT_SUM read as %08h_%08h, a value the sum never held", s, high, low));
       end
       if ({high, low} < seen_last[s]) fail("WAIT_SUM went backwards");
       if (high != seen_last[s][63:32]) carries++;
@@ -879,8 +907,13 @@ module tb_cmg_csr #(
             if (sum_history[s][k] == {high, low}) found = 1'b1;
           end
           if (!found) begin
-            fail($sformatf("slice %0d WAIT_SUM read as %08h_%08h near %016h, a value the sum never held",
-                           s, high, low, targets[t]));
+            fail($sformatf(
+                 "slice %0d WAIT_SUM read as %08h_%08h near %016h, a value the sum never held",
+                 s,
+                 high,
+                 low,
+                 targets[t]
+                 ));
           end
           if ({high, low} < seen_last) fail("WAIT_SUM went backwards");
           seen_last = {high, low};
@@ -947,7 +980,7 @@ module tb_cmg_csr #(
 
     // once at the top it stays there, for any later wait
     big_percent = 50;
-    events_on = 1'b1;
+    events_on   = 1'b1;
     repeat (200) @(posedge clk);
     quiet(8);
     big_percent = 10;
@@ -956,6 +989,77 @@ module tb_cmg_csr #(
     // a clear of slice 0 empties its WAIT_MAX only
     check_access(12'h080, 1'b1, 32'h1, 4'h1);
     read_counters();
+  endtask
+
+  task automatic read_chi_counters();
+    for (int s = 0; s < NumSlices; s++) begin
+      check_access(12'h100 + 12'(s * 12'h40) + 12'h2C, 1'b0, '0, '0);
+      check_access(12'h100 + 12'(s * 12'h40) + 12'h30, 1'b0, '0, '0);
+    end
+  endtask
+
+  // CHI strobes alone, at rates up to one per cycle
+  task automatic test_chi();
+    others_on = 1'b0;
+    for (int round = 0; round < 8; round++) begin
+      chi_op_percent = round == 0 ? 100 : $urandom_range(0, 100);
+      chi_err_percent = round == 1 ? 100 : $urandom_range(0, 100);
+      events_on = 1'b1;
+      repeat ($urandom_range(20, 300)) @(posedge clk);
+      quiet(8);
+      read_counters();
+
+      // writes answer PSLVERR and leave the counters alone
+      for (int s = 0; s < NumSlices; s++) begin
+        check_access(12'h100 + 12'(s * 12'h40) + 12'h2C, 1'b1, $urandom, 4'($urandom));
+        check_access(12'h100 + 12'(s * 12'h40) + 12'h30, 1'b1, $urandom, 4'($urandom));
+      end
+      read_chi_counters();
+
+      if (round % 2 == 1) begin
+        check_access(12'h080, 1'b1, $urandom, 4'($urandom_range(0, 15)));
+        read_chi_counters();
+      end
+    end
+
+    // every byte from DRAIN_GRANT to the end of each slice block, beyond the build too
+    for (int s = 0; s < 8; s++) begin
+      for (int offset = 12'h28; offset < 12'h40; offset++) begin
+        check_access(12'h100 + 12'(s * 12'h40) + 12'(offset), 1'b0, '0, '0);
+        check_access(12'h100 + 12'(s * 12'h40) + 12'(offset), 1'b1, $urandom, 4'($urandom));
+      end
+    end
+
+    // saturation, held at the top, then cleared
+    $assertoff(0, dut);
+    for (int s = 0; s < NumSlices; s++) begin
+      dut.count_q[s][ChiOp]  = 32'hFFFF_FFE0;
+      dut.count_q[s][ChiErr] = 32'hFFFF_FFF8;
+      model_count[s][ChiOp]  = 32'hFFFF_FFE0;
+      model_count[s][ChiErr] = 32'hFFFF_FFF8;
+    end
+    checks_on_after_preset();
+    chi_op_percent = 100;
+    chi_err_percent = 50;
+    events_on = 1'b1;
+    repeat (40) @(posedge clk);
+    quiet(8);
+    read_chi_counters();
+    for (int s = 0; s < NumSlices; s++) begin
+      if (model_count[s][ChiOp] != '1 || model_count[s][ChiErr] != '1) begin
+        fail("CHI counter saturation not reached");
+      end
+    end
+    events_on = 1'b1;
+    repeat (30) @(posedge clk);
+    quiet(8);
+    read_counters();
+    check_access(12'h080, 1'b1, '1, 4'h1);
+    read_counters();
+
+    others_on = 1'b1;
+    chi_op_percent = 40;
+    chi_err_percent = 20;
   endtask
 
   // INIT_STATUS bit 1, and the ECC arm bit cleared by a used injection
@@ -995,10 +1099,10 @@ module tb_cmg_csr #(
         model_ecc_ctrl[31] = 1'b0;
       end else begin
         // a write in the cycle of the pulse: one that writes byte 3 wins
-        logic [3:0] strobe;
+        logic [ 3:0] strobe;
         logic [31:0] data;
         strobe = mode == 1 ? 4'hF : 4'h1;
-        data = (mode == 1 ? 32'h8000_0000 : 32'h0) | 32'($urandom_range(0, 255));
+        data   = (mode == 1 ? 32'h8000_0000 : 32'h0) | 32'($urandom_range(0, 255));
         fork
           check_access(12'h030, 1'b1, data, strobe);
           begin
@@ -1122,7 +1226,7 @@ module tb_cmg_csr #(
     end
     for (int i = 0; i < NumIn; i++) begin
       in_valid[i] = 1'b0;
-      in_rec[i] = '0;
+      in_rec[i]   = '0;
     end
     for (int s = 0; s < NumSlices; s++) slice_drop[s] = '0;
     for (int t = 0; t < NumTiles; t++) doorbell_seen[t] = 0;
@@ -1141,6 +1245,7 @@ module tb_cmg_csr #(
       "sum_carry": test_sum_carry();
       "wait_max": test_wait_max();
       "init_ecc": test_init_ecc();
+      "chi": test_chi();
       default: fail($sformatf("unknown test %s", test));
     endcase
 

@@ -85,6 +85,15 @@
   int unsigned chi_requests_checked = 0;
   int unsigned chi_flits_checked = 0;
 
+  // CHI_OP and CHI_ERR of each slice, with the counts that a reset leaves undecided
+  int unsigned chi_op_count[NumSlices];
+  int unsigned chi_op_maybe[NumSlices];
+  int unsigned chi_err_count[NumSlices];
+  int unsigned chi_err_maybe[NumSlices];
+
+  // error records of the ports and of their operations' ECC events, in logging order per slice
+  logic [52:0] chi_log[NumSlices][$];
+
   // fields at the positions of the port's flit tables
   function automatic logic [3:0] chi_qos(logic [ChiReqW-1:0] f);
     return f[3:0];
@@ -383,6 +392,7 @@
     end else if (entry.reason != 0) begin
       entry.ending = ChiEndRefused;
       errlog_possible = 1;
+      chi_log_refusal(slice, entry, entry.reason);
     end else if (chi_is_cmo(opcode) || opcode == ChiCleanSharedPersistSep) begin
       entry.ending = ChiEndNothing;
     end else if (entry.ending == ChiEndExecuted) begin
@@ -511,6 +521,7 @@
     if (poisoned) begin
       chi_open[slice][k].ending = ChiEndPoisoned;
       errlog_possible = 1;
+      chi_log_refusal(slice, entry, 5);
       chi_skip_op(id);
     end
   endfunction
@@ -534,16 +545,25 @@
     case (entry.ending)
       ChiEndNothing, ChiEndCancelled:
       chi_check(err == ChiOk, $sformatf("%s completion RespErr %0d, expected OK", name, err));
-      ChiEndRefused, ChiEndPoisoned, ChiEndResetError:
+      ChiEndRefused, ChiEndPoisoned: begin
+        chi_check(err == ChiNderr, $sformatf("%s completion RespErr %0d, expected NDERR", name, err
+                  ));
+        chi_err_count[slice]++;
+      end
+      ChiEndResetError:
       chi_check(err == ChiNderr, $sformatf("%s completion RespErr %0d, expected NDERR", name, err));
       // a normal completion from before the reset can carry the word's own error
-      ChiEndResetEither:
-      chi_check(err == ChiOk || err == ChiNderr || err == word_error, $sformatf(
-                "%s completion RespErr %0d after rst_ni", name, err));
+      ChiEndResetEither: begin
+        chi_check(err == ChiOk || err == ChiNderr || err == word_error, $sformatf(
+                  "%s completion RespErr %0d after rst_ni", name, err));
+        chi_op_maybe[slice]++;
+        if (err != ChiOk) chi_err_maybe[slice]++;
+      end
       default: begin
         if (!amo_ops.exists(id)) return;
         amo_ops[id].final_seen  = 1'b1;
         amo_ops[id].final_cycle = cycle + 1;
+        chi_op_count[slice]++;
         if (err == ChiOk) begin
           amo_ops[id].code = StOk;
           if (has_data) begin
@@ -552,6 +572,9 @@
           end
         end else if (err == word_error && amo_ecc_possible.exists(amo_ops[id].word)) begin
           amo_ops[id].code = StEcc;
+          chi_err_count[slice]++;
+          chi_log[slice].push_back({ErrChiEccFatal, 6'd0, 3'(slice), 23'd0,
+                                    entry.addr[SyncAddrW-1:0]});
         end else begin
           fail($sformatf("CHI %s completion RespErr %0d, expected OK", name, err));
           amo_ops[id].chi_skip = 1'b1;
@@ -756,6 +779,7 @@
       int unsigned id = entry.op_id;
       if (id == 0 || !amo_ops.exists(id) || amo_ops[id].settled) continue;
       if (entry.ending == ChiEndExecuted && entry.data_seen == entry.data_in) begin
+        chi_op_maybe[slice]++;
         amo_ops[id].dropped = 1'b1;
         amo_ops[id].reset_cycle = cycle;
         amo_ops[id].final_cycle = Never;
@@ -772,6 +796,8 @@
   // with NDERR otherwise, and one without all its data cannot have executed
   function automatic void chi_subsystem_reset();
     for (int unsigned slice = 0; slice < NumSlices; slice++) begin
+      chi_counter_clear(slice);
+      chi_log[slice].delete();
       foreach (chi_open[slice][k]) begin
         chi_entry_t entry = chi_open[slice][k];
         chi_open[slice][k].op_id = 0;
@@ -781,6 +807,19 @@
         chi_open[slice][k].ending = entry.data_seen == entry.data_in ? ChiEndResetEither : ChiEndResetError;
       end
     end
+  endfunction
+
+  function automatic void chi_log_refusal(int unsigned slice, chi_entry_t entry,
+                                          int unsigned reason);
+    logic [39:0] fields = {10'd0, 4'(reason), entry.opcode, entry.addr[18:0]};
+    chi_log[slice].push_back({ErrChiRefused, 6'd0, 3'(slice), fields});
+  endfunction
+
+  function automatic void chi_counter_clear(int unsigned slice);
+    chi_op_count[slice]  = 0;
+    chi_op_maybe[slice]  = 0;
+    chi_err_count[slice] = 0;
+    chi_err_maybe[slice] = 0;
   endfunction
 
   // queries for tests
@@ -813,8 +852,19 @@
              chi_flits_checked);
   endfunction
 
+  // a counter read is checked only when no reset has left it undecided
+  function automatic void chi_check_counter(int unsigned slice, bit errors, logic [31:0] value);
+    int unsigned low = errors ? chi_err_count[slice] : chi_op_count[slice];
+    int unsigned high = low + (errors ? chi_err_maybe[slice] : chi_op_maybe[slice]);
+    if (value < low || value > high) begin
+      fail($sformatf("slice %0d %s reads %0d, expected %0d to %0d", slice,
+                     errors ? "CHI_ERR" : "CHI_OP", value, low, high));
+    end
+  endfunction
+
   initial begin
     for (int unsigned slice = 0; slice < NumSlices; slice++) begin
+      chi_counter_clear(slice);
       chi_node[slice] = '0;
       for (int unsigned e = 0; e < ChiEntries; e++) chi_freed_cycle[slice][e] = Never;
     end

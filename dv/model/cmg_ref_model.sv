@@ -754,7 +754,12 @@ module cmg_ref_model #(
         end
       end
       CsrErrLogPop: errlog_head_seen = 1'b0;
-      CsrCounterClear: queue_counter_clear(data & mask);
+      CsrCounterClear: begin
+        queue_counter_clear(data & mask);
+        for (int unsigned slice = 0; slice < NumSlices; slice++) begin
+          if (data[slice] && strb[slice/8]) chi_counter_clear(slice);
+        end
+      end
       default: return 1'b1;
     endcase
     return 1'b0;
@@ -788,7 +793,7 @@ module cmg_ref_model #(
       end
       default: begin
         if (addr >= CsrSliceBase && (addr - CsrSliceBase) / CsrSliceStride < NumSlices &&
-            (addr - CsrSliceBase) % CsrSliceStride <= CntDrainGrant && addr[1:0] == 0) begin
+            (addr - CsrSliceBase) % CsrSliceStride <= CntChiErr && addr[1:0] == 0) begin
           checked = 1'b0;
         end else begin
           error = 1'b1;

@@ -33,3 +33,6 @@ $draw 302 chi_port chi_port_random 2 2 rtl/cmg_chi_port.sv rtl/cmg_chi_port_deco
 export DRAW_SINCE=be1fa1b
 $draw 401 amo_unit amo_chi_ecc 1 0 rtl/cmg_amo_unit.sv
 $draw 402 chi_port chi_port_refused 0 1 rtl/cmg_chi_port_respond.sv rtl/cmg_chi_port_top.sv
+# The lines of cmg_csr changed for CHI_OP and CHI_ERR are case items and strobe assigns that
+# no operator of the list alters, and its new comparisons are in assertions, so the planned
+# csr row has no line.

@@ -868,6 +868,7 @@ module tb_top #(
   `include "tests/top_murphi_rw.svh"
   `include "tests/top_chi.svh"
   `include "tests/top_chi_traffic.svh"
+  `include "tests/top_murphi_chi.svh"
 
   task automatic group_test(string name);
     if (chi_known(name)) begin
@@ -878,6 +879,7 @@ module tb_top #(
       chi_traffic_test(name);
       return;
     end
+    if (murphi_chi_known(name)) begin murphi_chi_test(name); return; end
 `ifdef TOP_RANGE
     if (range_known(name)) begin
       range_test(name);

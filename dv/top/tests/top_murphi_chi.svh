@@ -22,6 +22,9 @@
   endfunction
 
   task automatic murphi_chi_test(string name);
+    // The model's own initial block can run after the bench's and clear the node ID, so the
+    // ID is set again here.
+    u_model.chi_set_node(0, 11'h020);
     wait_init();
     case (name)
       "top_murphi_chi_comp_with_dbid": test_murphi_chi_comp_with_dbid();

@@ -1580,8 +1580,8 @@ tests).
      - ``dv/murphi/chi_port.m`` (make model) checks the port and its partner
        at message level with 2 or 3 requests, a tile operation, a
        deactivation and both resets, and six planted faults that must fail.
-       Their traces are kept in ``dv/tests/cases/murphi/chi/`` until the
-       port's top-level replays exist.
+       Their traces are kept in ``dv/tests/cases/murphi/chi/`` and replayed
+       at the top level (see top-level CHI tests).
 
 The CHI link layer and port are new units, so the draw with seed 301 took
 its candidate lines from every line of cmg_chi_link, cmg_chi_link_rx and
@@ -1593,12 +1593,39 @@ data), each run against chi_port_random. All seven are killed.
 Top-level CHI tests
 -------------------
 
-The top-level tests of the port drive the CHI pins of every slice through
-the partner model and check the answers, the sync memory, the wakes of tile
-waiters, the error log and the CHI_OP and CHI_ERR counters against the
-reference model. They cover every opcode, size, Endian and alias, each reset
-alone, throughput, the cases of review rows C1 to C6 and a replay of each
-Murphi counterexample of the port. None of them is in the suite yet.
+The top-level bench has a CHI partner model on the pins of every slice, and
+a monitor hands every flit of the four channels to the reference model. In
+every cycle in which a slice's chi_rst_ni is low, each CHI output of that
+slice must be low. At the end of every test each partner must have recorded
+no protocol violation or misuse, and every transaction it started must have
+completed.
+
+The port's Murphi counterexamples are replayed on slice 0's port. Each
+replay drives the situation of one trace through the pins and checks that
+the symptom of its planted fault does not appear.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it does
+   * - top_murphi_chi_comp_with_dbid
+     - A WriteNoSnpPtl and an AtomicStore with their data held back and one TXRSP credit. Each gets DBIDResp alone, never CompDBIDResp, and its Comp only after its data, and the word ends with the value of both in request order.
+   * - top_murphi_chi_credit_busy_entry
+     - ReadNoSnp requests, every third to alias 3, with TXDAT credits withheld until every tracker entry is taken. No REQ credit is sent while every entry is taken or before the first CompData, the refused reads complete with NDERR and the others return the word.
+   * - top_murphi_chi_issue_any_ready
+     - Every pair of an older write or atomic, whose data is held, and a younger request to the same word, with back-to-back REQ flits. The younger one completes only after the older one's data, and the values follow request order.
+   * - top_murphi_chi_gen_not_checked
+     - A ReadNoSnp among tile ADDs on its word, with one chi_rst_ni pulse swept across the read's issue, its time in the AMO unit and its answer in the entry, and a new ReadNoSnp as soon as the link is up. The new read returns a value that counts every ADD finished before it was sent. The generation check cannot be isolated at the pins, because the drain wait already keeps the old answer out.
+   * - top_murphi_chi_no_drain_wait
+     - As above with two pulses of chi_rst_ni, as in the trace, and with eight, which bring the 3-bit generation back to the old read's value.
+   * - top_murphi_chi_no_tx_reactivation
+     - The partner deactivates its link in the cycle after a ReadNoSnp's REQ flit, while the port holds no TXRSP or TXDAT credit and still owes a WriteNoSnpPtl's DBIDResp and the read's CompData. The port follows into STOP, raises TXLINKACTIVEREQ again, and both requests complete with the written value.
+
+The tests of every opcode, size, Endian and alias against the reference
+model, of each reset alone, of throughput, of the CHI_OP and CHI_ERR
+counters and of review rows C1 to C6 are not yet in the suite.
 
 Status
 ======

@@ -36,3 +36,6 @@ $draw 402 chi_port chi_port_refused 0 1 rtl/cmg_chi_port_respond.sv rtl/cmg_chi_
 # The lines of cmg_csr changed for CHI_OP and CHI_ERR are case items and strobe assigns that
 # no operator of the list alters, and its new comparisons are in assertions, so the planned
 # csr row has no line.
+# The slice has no bench of its own, so its rows run on top_small, against the CHI replay that
+# sends tile ADDs and CHI reads to one slice's AMO unit at once.
+$draw 403 slice top_murphi_chi_gen_not_checked 1 1 rtl/cmg_slice.sv

@@ -3,6 +3,7 @@ module tb_top #(
     parameter bit Reduced = 1'b0
 );
   import cmg_pkg::*;
+  import cmg_chi_partner_pkg::*;
 
   localparam cmg_cfg_t Cfg = Large ? CmgCfgLarge : Reduced ? CmgCfgReduced : CmgCfgSmall;
   localparam int unsigned NumTiles = Cfg.num_tiles;
@@ -416,11 +417,28 @@ module tb_top #(
     for (int unsigned s = 0; s < NumSlices; s++) begin
       if (!chi_rst_n[s]) begin
         u_model.chi_port_reset(s);
-        if (chi_rxreq_lcrdv[s] || chi_rxdat_lcrdv[s] || chi_txrsp_flitpend[s] ||
-            chi_txrsp_flitv[s] || chi_txrsp_flit[s] != '0 || chi_txdat_flitpend[s] ||
-            chi_txdat_flitv[s] || chi_txdat_flit[s] != '0 || chi_rxlinkactiveack[s] ||
-            chi_txlinkactivereq[s] || chi_txsactive[s]) begin
-          error($sformatf("slice %0d CHI output high during chi_rst_ni", s));
+        if ({chi_rxreq_lcrdv[s], chi_rxdat_lcrdv[s], chi_txrsp_flitpend[s], chi_txrsp_flitv[s],
+             chi_txdat_flitpend[s], chi_txdat_flitv[s], chi_rxlinkactiveack[s],
+             chi_txlinkactivereq[s], chi_txsactive[s]} != '0 || chi_txrsp_flit[s] != '0 ||
+            chi_txdat_flit[s] != '0) begin
+          error($sformatf(
+                {
+                  "slice %0d CHI outputs during chi_rst_ni: LCRDV %b%b FLITPEND %b%b ",
+                  "FLITV %b%b LINKACTIVE %b%b SACTIVE %b, flits %0d%0d"
+                },
+                s,
+                chi_rxreq_lcrdv[s],
+                chi_rxdat_lcrdv[s],
+                chi_txrsp_flitpend[s],
+                chi_txdat_flitpend[s],
+                chi_txrsp_flitv[s],
+                chi_txdat_flitv[s],
+                chi_rxlinkactiveack[s],
+                chi_txlinkactivereq[s],
+                chi_txsactive[s],
+                chi_txrsp_flit[s] != '0,
+                chi_txdat_flit[s] != '0
+                ));
         end
         continue;
       end
@@ -879,7 +897,10 @@ module tb_top #(
       chi_traffic_test(name);
       return;
     end
-    if (murphi_chi_known(name)) begin murphi_chi_test(name); return; end
+    if (murphi_chi_known(name)) begin
+      murphi_chi_test(name);
+      return;
+    end
 `ifdef TOP_RANGE
     if (range_known(name)) begin
       range_test(name);

@@ -292,6 +292,8 @@
         cmg_chi_partner_pkg::ReqAtomicLoad
     };
 
+    murphi_chi_relink(15, 1'b0, 1'b0);
+
     foreach (older[i]) begin
       foreach (younger[j]) begin
         int unsigned word = 64 + 4 * i + j;

@@ -1600,6 +1600,30 @@ slice must be low. At the end of every test each partner must have recorded
 no protocol violation or misuse, and every transaction it started must have
 completed.
 
+The directed tests check the port's answers, the sync memory, the error log
+and the counters against the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it does
+   * - top_chi_opcodes
+     - Every atomic at both sizes and endians, with reads and writes of the same words between, every alias on every slice, and requests sent to the wrong slice's port.
+   * - top_chi_opcodes_large
+     - A shorter sequence of the same on the large build's eight ports.
+   * - top_chi_big_endian
+     - Big-endian atomics.
+   * - top_chi_full_writes
+     - Line writes.
+   * - top_chi_errors
+     - Error completions, with the error-log records of the CHI codes checked in order within each slice and the CHI_OP and CHI_ERR counters read over APB.
+   * - top_chi_wake
+     - CHI writes that wake tile waiters.
+   * - top_chi_reverse
+     - Two requests whose data arrives in reverse order, the first request's data held back.
+
 The port's Murphi counterexamples are replayed on slice 0's port. Each
 replay drives the situation of one trace through the pins and checks that
 the symptom of its planted fault does not appear.
@@ -1623,9 +1647,10 @@ the symptom of its planted fault does not appear.
    * - top_murphi_chi_no_tx_reactivation
      - The partner deactivates its link in the cycle after a ReadNoSnp's REQ flit, while the port holds no TXRSP or TXDAT credit and still owes a WriteNoSnpPtl's DBIDResp and the read's CompData. The port follows into STOP, raises TXLINKACTIVEREQ again, and both requests complete with the written value.
 
-The tests of every opcode, size, Endian and alias against the reference
-model, of each reset alone, of throughput, of the CHI_OP and CHI_ERR
-counters and of review rows C1 to C6 are not yet in the suite.
+The six replays are listed in the known issues, because in the bench's
+initial reset the CHI outputs are seen high while chi_rst_ni is low, and the
+error limit ends each run before the replay starts. Tests of each reset
+alone, of throughput and of review rows C1 to C6 are not yet in the suite.
 
 Status
 ======

@@ -198,15 +198,17 @@ module cmg_csr #(
   end
 
   // response registers
-  // slverr_q loads in every setup phase, reset included, so it needs no reset. PSLVERR is
-  // driven low outside the access phase to keep it known.
+  // slverr_q and pop_q load in every setup phase, reset included, so they need no reset.
+  // PSLVERR is driven low outside the access phase to keep it known.
   logic [RegW-1:0] rdata_q;
   logic            slverr_q;
+  logic            pop_q;
 
   always_ff @(posedge clk_i) begin
     if (setup) begin
       rdata_q  <= apb_req_i.pwrite || !readable || !defined ? '0 : read_data;
       slverr_q <= !defined || (apb_req_i.pwrite && !writable);
+      pop_q    <= apb_req_i.pwrite && address == CsrErrLogPop;
     end
   end
 
@@ -299,8 +301,9 @@ module cmg_csr #(
     end
   end
 
-  // error log
-  assign log_pop_o = write_fire && address == CsrErrLogPop && log_valid_i;
+  // The pop is decoded in the setup phase to keep the address compare off the path
+  // from the APB request to log_pop_o, which sets the unit's in2out slack.
+  assign log_pop_o = access && pop_q && !slverr_q && log_valid_i;
   assign err_irq_o = log_valid_i;
 
   // init status

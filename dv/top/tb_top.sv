@@ -303,6 +303,16 @@ module tb_top #(
       .apb_rsp_i(apb_rsp)
   );
 
+  // The port's outputs hold power-up values until the first clock edge in reset, as for
+  // rst_ni, so they are checked from the second edge and the partners join one cycle late.
+  logic chi_reset_seen[NumSlices] = '{default: 1'b0};
+  logic chi_power_up = 1'b1;
+  logic chi_partner_rst_n[NumSlices];
+  always @(negedge clk) chi_power_up <= 1'b0;
+  for (genvar s = 0; s < NumSlices; s++) begin : g_chi_rst
+    assign chi_partner_rst_n[s] = chi_rst_n[s] || chi_power_up;
+  end
+
   // CHI partners, one per slice
   typedef struct {
     int unsigned                       number;
@@ -341,7 +351,7 @@ module tb_top #(
 
     cmg_chi_partner u_partner (
         .clk_i(clk),
-        .chi_rst_ni(chi_rst_n[s]),
+        .chi_rst_ni(chi_partner_rst_n[s]),
         .txsactive_o(chi_rxsactive[s]),
         .rxsactive_i(chi_txsactive[s]),
         .txlinkactivereq_o(chi_rxlinkactivereq[s]),
@@ -417,14 +427,15 @@ module tb_top #(
     for (int unsigned s = 0; s < NumSlices; s++) begin
       if (!chi_rst_n[s]) begin
         u_model.chi_port_reset(s);
-        if ({chi_rxreq_lcrdv[s], chi_rxdat_lcrdv[s], chi_txrsp_flitpend[s], chi_txrsp_flitv[s],
-             chi_txdat_flitpend[s], chi_txdat_flitv[s], chi_rxlinkactiveack[s],
-             chi_txlinkactivereq[s], chi_txsactive[s]} != '0 || chi_txrsp_flit[s] != '0 ||
-            chi_txdat_flit[s] != '0) begin
+        // flit payloads are left out, because the port holds them and only FLITV qualifies them
+        if (chi_reset_seen[s] && {chi_rxreq_lcrdv[s], chi_rxdat_lcrdv[s], chi_txrsp_flitpend[s],
+                                  chi_txrsp_flitv[s], chi_txdat_flitpend[s], chi_txdat_flitv[s],
+                                  chi_rxlinkactiveack[s], chi_txlinkactivereq[s],
+                                  chi_txsactive[s]} != '0) begin
           error($sformatf(
                 {
                   "slice %0d CHI outputs during chi_rst_ni: LCRDV %b%b FLITPEND %b%b ",
-                  "FLITV %b%b LINKACTIVE %b%b SACTIVE %b, flits %0d%0d"
+                  "FLITV %b%b LINKACTIVE %b%b SACTIVE %b"
                 },
                 s,
                 chi_rxreq_lcrdv[s],
@@ -435,13 +446,13 @@ module tb_top #(
                 chi_txdat_flitv[s],
                 chi_rxlinkactiveack[s],
                 chi_txlinkactivereq[s],
-                chi_txsactive[s],
-                chi_txrsp_flit[s] != '0,
-                chi_txdat_flit[s] != '0
+                chi_txsactive[s]
                 ));
         end
+        chi_reset_seen[s] <= 1'b1;
         continue;
       end
+      chi_reset_seen[s] <= 1'b0;
       if (chi_txrsp_flitv[s]) u_model.chi_txrsp(s, chi_txrsp_flit[s]);
       if (chi_txdat_flitv[s]) u_model.chi_txdat(s, chi_txdat_flit[s]);
       if (chi_rxdat_flitv[s]) u_model.chi_rxdat(s, chi_rxdat_flit[s]);

@@ -34,29 +34,27 @@ yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
 # undriven signal
 set netlist [file join $dir $top.il]
 yosys write_rtlil $netlist
-set fh [open $netlist r]
-set undriven 0
-set type ""
-set flagged 0
-while {[gets $fh line] >= 0} {
-  if {[regexp {^\s*cell (\S+)} $line -> type]} {
-    set flagged 0
-  } elseif {[regexp {^\s*end} $line]} {
-    set type ""
-  } elseif {[regexp {^\s*connect (\\\S+) [0-9]+'x+$} $line -> name]} {
-    if {$type eq ""} {
-      incr undriven
-      yosys log "undriven: [string trim $line]"
-    } elseif {$type in {$buf $pos} && $name eq "\\A"} {
-      set flagged 1
+
+# awk reads the netlist about ten times faster than a Tcl loop
+set scan {
+  /^[[:space:]]*cell [^[:space:]]/ { type = $2; flagged = 0; next }
+  /^[[:space:]]*end/ { type = ""; next }
+  /^[[:space:]]*connect \\[^[:space:]]+ [0-9]+'x+$/ {
+    if (type == "") {
+      sub(/^[[:space:]]+/, "")
+      print
+    } else if ((type == "$buf" || type == "$pos") && $2 == "\\A") {
+      flagged = 1
     }
-  } elseif {$flagged && [regexp {^\s*connect \\Y (.*)$} $line -> target]} {
-    incr undriven
-    yosys log "undriven: $target"
-    set flagged 0
+    next
   }
+  flagged && /^[[:space:]]*connect \\Y / { sub(/^[[:space:]]*connect \\Y /, ""); print; flagged = 0 }
 }
-close $fh
+set undriven 0
+foreach line [split [exec awk $scan $netlist] "\n"] {
+  incr undriven
+  yosys log "undriven: $line"
+}
 
 # loops, conflicting drivers, used wires without a driver
 set report [file join $dir $top.check]

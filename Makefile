@@ -68,7 +68,7 @@ endif
 BUILD_LISTS = $(sort $(wildcard dv/*/builds.lst))
 TEST_LISTS = $(sort $(wildcard dv/*/tests.lst))
 # the longest builds first, so that make -j starts them early, with large and small top-level
-# builds interleaved to keep the peak memory of make -j4 down
+# builds interleaved to keep the peak memory of make -j2 down
 LONG_BUILDS = top_large top_small top_reduced noc_large noc_small
 BUILD_NAMES = $(LONG_BUILDS) $(filter-out $(LONG_BUILDS),$(shell cat $(BUILD_LISTS) /dev/null | sed -e 's/\#.*//' | awk 'NF {print $$1}'))
 

@@ -1470,8 +1470,10 @@ chi_rst_ni alone
 ~~~~~~~~~~~~~~~~
 
 While chi_rst_ni is low, and until its synchronized copy has ended, every
-CHI output of the slice is low, so the port accepts no flit and issues no
-credit. Its tracker and link layer are cleared, and both links are in STOP
+control output of the slice's port (each LCRDV, FLITPEND and FLITV,
+chi_txlinkactivereq_o, chi_rxlinkactiveack_o and chi_txsactive_o) is low,
+so the port accepts no flit and issues no credit. The flit outputs are not
+reset and carry no meaning while their FLITV is low. Its tracker and link layer are cleared, and both links are in STOP
 afterwards. The slice keeps serving the mesh. An operation that the port
 issued to the AMO unit before the reset still executes and wakes its
 waiters, and its answer is dropped.

@@ -174,6 +174,8 @@ bind cmg_csr cmg_cover_csr u_cov_csr (
     .barrier_full(count_q[0][CountBarrier] == '1),
     .acq_shared_full(count_q[0][CountAcqShared] == '1),
     .drain_grant_full(count_q[0][CountDrainGrant] == '1),
+    .chi_op_full(count_q[0][CountChiOp] == '1),
+    .chi_err_full(count_q[0][CountChiErr] == '1),
     .wait_sum_full(gen_slice[0].full_q),
     .wait_max_full(wait_max_q[0] == '1)
 );

@@ -9,6 +9,8 @@ module cmg_cover_csr (
     input logic barrier_full,
     input logic acq_shared_full,
     input logic drain_grant_full,
+    input logic chi_op_full,
+    input logic chi_err_full,
     input logic wait_sum_full,
     input logic wait_max_full
 );
@@ -29,6 +31,10 @@ module cmg_cover_csr (
   cover property (@(posedge clk_i) disable iff (!rst_ni) acq_shared_full);
   cov_csr_drain_grant_saturated :
   cover property (@(posedge clk_i) disable iff (!rst_ni) drain_grant_full);
+  cov_csr_chi_op_saturated :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) chi_op_full);
+  cov_csr_chi_err_saturated :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) chi_err_full);
   cov_csr_wait_sum_saturated :
   cover property (@(posedge clk_i) disable iff (!rst_ni) wait_sum_full);
   cov_csr_wait_max_saturated :

@@ -246,9 +246,9 @@
     wait_cycles(200);
     check_counters_after(base, "directed", 1'b1, 1'b1);
 
-    // offsets past DRAIN_GRANT and slices beyond the build answer PSLVERR
-    u_apb.read(CsrSliceBase + 12'h2c, value, slverr);
-    if (!slverr) error("slice counter offset 0x2c answered OKAY");
+    // offsets past CHI_ERR and slices beyond the build answer PSLVERR
+    u_apb.read(CsrSliceBase + 12'h34, value, slverr);
+    if (!slverr) error("slice counter offset 0x34 answered OKAY");
     u_apb.read(CsrSliceBase + 12'h3c, value, slverr);
     if (!slverr) error("slice counter offset 0x3c answered OKAY");
     if (NumSlices < MaxSlices) begin

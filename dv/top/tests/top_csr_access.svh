@@ -7,7 +7,7 @@
   task automatic test_csr_access();
     logic [31:0] build = {12'h0, 4'(NumSlices), 4'(Cfg.mesh_y), 4'(Cfg.mesh_x), 8'(NumTiles)};
     logic [ApbAddrW-1:0] undefined[$] = '{12'h034, 12'h038, 12'h03C, 12'h050, 12'h07C, 12'h084,
-                                          12'h0FC, 12'h12C, 12'h13C, 12'hFFC};
+                                          12'h0FC, 12'h134, 12'h13C, 12'hFFC};
     logic [ApbAddrW-1:0] read_only[$] = '{CsrId, CsrVersion, CsrBuild, CsrInitStatus,
                                           CsrErrLogStatus, CsrErrLogData0, CsrErrLogData1};
     logic [LockAddrW-1:0] lock0 = find_lock(0, -1, 0, 40'h33_0000);
@@ -29,7 +29,7 @@
     expect_csr(CsrErrLogStatus, 0, "ERRLOG_STATUS");
     expect_csr(CsrDoorbell, 0, "DOORBELL");
     for (int unsigned s = 0; s < NumSlices; s++) begin
-      for (int unsigned offset = 0; offset <= CntDrainGrant; offset += 4) begin
+      for (int unsigned offset = 0; offset <= CntChiErr; offset += 4) begin
         expect_csr(CsrSliceBase + s * CsrSliceStride + offset, 0,
                    $sformatf("slice %0d counter %0h", s, offset));
       end

@@ -996,6 +996,8 @@ module tb_top #(
     @(negedge clk);
     rst_n = 1'b1;
     chi_rst_n = '{default: 1'b1};
+    // the model's own initial block can run after the partners' and clear their node IDs
+    for (int unsigned s = 0; s < NumSlices; s++) u_model.chi_set_node(s, 11'h020 + s);
     for (int unsigned s = 0; s < NumSlices; s++) chi_link_up(s);
 
     case (test_name)

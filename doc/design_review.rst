@@ -270,8 +270,8 @@ Architecture
      - The alias is bits [18:17], above the slice field, and the system map
        routes on [16:14] only. Alias 3 and another slice's address are
        refused with NDERR and touch nothing.
-     - Not yet covered. The top-level test of every alias on every slice of
-       both builds waits for the port's RTL.
+     - top_chi_opcodes, top_chi_opcodes_large (in the suite, not yet
+       passing, see the known issues)
    * - C2
      - Byte-swapping only the operand of a big-endian atomic in the port
        corrupts the word: memory bytes 00 00 00 FF plus operand bytes 00 00
@@ -281,8 +281,8 @@ Architecture
      - The Endian bit travels to the AMO unit, whose execute stage reverses
        the old value and the operand within the size for ADD and the four
        min and max operations, and the new value before encode.
-     - Not yet covered. The directed tests of every arithmetic operation in
-       both endians wait for the AMO unit's change and the port.
+     - amo_chi_mixed and amo_reduced_chi_mixed against the AMO bench's byte
+       model, and top_chi_big_endian (in the suite, not yet passing)
    * - C3
      - With the port on rst_ni, a subsystem reset drops RXLINKACTIVEACK
        while the partner still requests, zeroes credit counts the partner
@@ -295,8 +295,10 @@ Architecture
        unit holds no CHI operation from before it.
      - make model (chi_port and chi_port_reuse, and the planted faults
        GEN_NOT_CHECKED and NO_DRAIN_WAIT, which must fail), chi_link_reset
-       and the chi_link proof for the link layer alone. The top-level reset
-       tests wait for the port's RTL.
+       and the chi_link proof for the link layer alone, chi_port_rst and
+       chi_port_chi_rst on the port's bench, and top_chi_rst,
+       top_chi_chi_rst and the replays top_murphi_chi_gen_not_checked and
+       top_murphi_chi_no_drain_wait (the first two not yet passing)
    * - C4
      - Sixteen tracker entries hold about 0.67 operations per cycle at a
        partner turnaround of 4 cycles, and sixteen REQ credits break the
@@ -304,7 +306,7 @@ Architecture
      - medium
      - 32 entries, and at most 15 REQ credits outstanding.
      - The chi_link proof and its concurrent assertions for the credit
-       limit. The throughput test waits for the port's RTL.
+       limit, chi_port_throughput, and top_chi_throughput (not yet passing)
    * - C5
      - Combining DBIDResp and Comp as CompDBIDResp would let a requester see
        a write complete before its data reaches the AMO unit, so a tile
@@ -312,15 +314,17 @@ Architecture
      - medium
      - Completion only after execution, so writes take two TXRSP flits and
        run at one per two cycles.
-     - make model (the planted fault COMP_WITH_DBID, which must fail). The
-       throughput test waits for the port's RTL.
+     - make model (the planted fault COMP_WITH_DBID, which must fail),
+       top_murphi_chi_comp_with_dbid, chi_port_throughput, and
+       top_chi_throughput (not yet passing)
    * - C6
      - WriteNoSnpFull always carries a whole 64-byte line in two data
        flits, so it cannot be a one-word write.
      - low
      - It is refused with NDERR, and every data flit of a refused request
        is still accepted and dropped.
-     - Not yet covered. The directed test waits for the port's RTL.
+     - chi_port_refused on the port's bench, and top_chi_full_writes (not
+       yet passing)
 
 Later changes
 =============

@@ -111,16 +111,26 @@ which release), so all 16 units of `make pnr` meet on their RTL. Release
 
 The AMBA CHI far-atomic completer port, the next feature, is specified in
 the interface specification and the microarchitecture manual and checked
-by a Murphi model of the port and its partner. Its link layer
-(`cmg_chi_link`) and port (`cmg_chi_port`, with the link in
-`cmg_chi_port_top`) are written and tested as units, on benches of their own
-with a CHI partner model (`dv/bfm/cmg_chi_partner.sv`), a k-induction proof
-of the link and seven planted faults. The AMO unit has its CHI changes (the
-masked store, the Endian reversal and an answer output for CHI operations,
-not yet connected), and the reference model takes CHI operations, checked by
-a bench of its own. No build contains a CHI port yet, because the slice and
-the top have not been changed for it (see the known issues). These CHI
-changes came after the v1.1 tag.
+by a Murphi model of the port and its partner. Every slice of both builds
+now has one. `cmg_top`, `cmg_small` and `cmg_large` carry its pins per slice
+(chi_rst_ni through a synchronizer, chi_node_id_i, the four channels and the
+link signals), the flit structs are type parameters of `cmg_top`, and the
+slice takes mesh and CHI operations into its AMO unit round robin, counts the
+CHI operations inside the unit for the port's drain wait after chi_rst_ni,
+and feeds the port's refusal records and error strobes to its error funnel
+and events. The AMO unit logs CHI ECC events as ChiEccCorrected and
+ChiEccFatal, `cmg_csr` counts CHI_OP and CHI_ERR per slice, and the register
+header has both. The link layer (`cmg_chi_link`) and port (`cmg_chi_port`,
+with the link in `cmg_chi_port_top`) are tested on benches of their own with
+a CHI partner model (`dv/bfm/cmg_chi_partner.sv`), a k-induction proof of the
+link and planted faults. The tracker size is the configuration struct's
+`chi_entries`, 32 in both builds. The top-level bench has a partner on every
+slice's pins and feeds every flit to the reference model. Of its 22
+top-level CHI tests, the five Murphi replays listed in the verification plan
+pass, and the directed, traffic and large-build CHI tests have not passed
+yet (see the known issues), so the port's behaviour and bounds at the top
+level are not yet shown. These CHI changes came after the v1.1 tag, and
+v1.2 is not tagged.
 
 ## Running
 
@@ -141,12 +151,17 @@ changes came after the v1.1 tag.
 
 The test command is `make build lint elab`, then `make run-tests formal`,
 then `make coverage mutants`, which is what `.ci/run` calls after installing
-any missing tool (ccache among them). It runs the three steps in that order,
-with the parts of each side by side so that every timed run has a core of its
-own, keeps a compiler cache for the mutant copies in a temporary folder, and
-ends with the CPU time of each step, the wall time, the core count and the
-total CPU time. The last run used 6,498 s of CPU (108 minutes, see the
-results below), so on 2 cores it needs at least 54 minutes.
+any missing tool (ccache among them). The builds run first and alone, with
+two long builds at a time beside the unit testbenches. The tests then run
+with lint, elab and the proofs beside them, and coverage runs beside the
+planted faults. Every timed run has a core of its own, and a compiler cache
+in a temporary folder serves the mutant copies. The run ends with the CPU
+time of each step, the wall time, the core count and the total CPU time. CPU
+time depends on the machine and above all on free memory, because the kernel
+charges page reclaim during the top-level compiles to them as system time.
+The aim is at most 6,000 s of CPU, so that a 2-core machine at half the speed
+ends inside CI's 120-minute limit. The CI row of the results gives the
+figures.
 
 ## Measured results
 
@@ -278,6 +293,7 @@ no logic cell in its 2 um halo.
 | cmg_amo_unit | whole, 18 macros | 16,117 | 7,064.4 | +365.1 | +19.5 | +419.7 | +9.6 | 0 | 0 | met |
 | cmg_waiter | whole, CmgCfgReduced | 25,053 | 3,488.9 | +812.9 | +16.8 | +1,139.0 | +14.5 | 0 | 0 | met |
 | cmg_range_home | whole, CmgCfgReduced | 36,161 | 5,000.3 | +353.4 | +20.1 | +928.6 | +14.6 | 0 | 0 | met |
+| cmg_chi_port_top | whole, CmgCfgReduced (16 tracker entries) | 42,726 | 5,770.5 | +43.0 | +14.6 | +742.3 | +12.2 | 0 | 0 | met |
 
 `make pnr` lists every unit and how it goes. Most go whole at the small
 preset, the barrier, the router and the tile agent among them. The tile agent
@@ -286,8 +302,9 @@ windows, NEXT registers, message unit and recovery and the wires between
 them, because the launch path from the register write to the launch request
 passes straight through its window unit, which a layout of that unit alone
 gives only 20% of the period. The
-waiter (122,402 cells at the small preset) and the range home (37,840 cells
-with the reduced preset's 2 domain banks) go at `CmgCfgReduced`. The slice's
+waiter (122,402 cells at the small preset), the range home (37,840 cells
+with the reduced preset's 2 domain banks) and the CHI port (78,722 cells
+with 32 tracker entries) go at `CmgCfgReduced`. The slice's
 dispatch queues and event register are modules of their own, so cmg_slice
 holds only instances.
 
@@ -302,6 +319,20 @@ minutes (its detailed route 19 minutes at 15.8 GB). The home took 18 minutes
 runs from the decide stage's bypass select into the response queue, and that
 of the tile agent from tile_clear_i through the launch into the NEXT
 registers, as in synthesis.
+
+The cmg_chi_port_top row (link and port together) comes from `make pnr
+PNR_UNIT=cmg_chi_port_top` on this tree's port RTL with 6 threads, at
+`CmgCfgReduced`, whose `chi_entries` of 16 halve the tracker. The port at its
+full 32 entries (78,722 cells) was laid out once before and missed by one
+input-to-output path (-101.6 ps, chi_ans_i through the tracker to the error
+record output), with a detailed route of 24.3 GB that needed swap, past the
+machine's 24 GB. The error record is now registered inside the port, and
+the second attempt is this reduced layout. Its worst setup path runs from
+chi_ans_i into the response side's data queue (+43.0 ps at the slow corner),
+and its detailed route peaked at 14.8 GB. Its run was stopped once by the
+memory of other jobs and resumed from global route, and took about 2 hours
+40 minutes in all on a loaded machine. `make synth` has not yet timed the
+port at full size.
 
 The cmg_amo_unit row comes from `make pnr PNR_UNIT=cmg_amo_unit` with 8
 threads on this tree's RTL, which has the AMO unit's CHI changes (the
@@ -393,7 +424,9 @@ failing CI.
 | model_read_racing_writes | model weakness | with two writes to one window open at once, the reference model ends the race of an ARG0, ARG1 or STATUS read at the first B, so a read between the two B responses that shows the older value fails. No test presents such writes. Found by reading the model |
 | interrupt status bit 1 | behaviour to note | the error bit is set in every cycle the error log is non-empty, so writing 1 clears it only once the log is empty |
 | qlock_home proof | bounded | the proof of both modes does not close by k-induction, so make formal checks it to 11 steps from reset (bitwuzla). The counterexamples to induction that remain are about queue order, a writer placed against closures whose ACTIVE(k, W) the home has not yet taken, and closing them needs ranks for groups and closing writers in the harness. Two of the eight cover points (an ACTIVE(open) with group size 0, and two closures pending at once) are first reached at steps 13 and 15, beyond the proof's depth, and their cover run (`dv/formal/qlock/qlock_cover_deep.sby`, 652 s) is not in make formal. The other six are in make formal as qlock_home_cover |
-| CHI completer port | not in the builds | the slice's arbiter and drain count, the connection of the AMO unit's CHI answer output, the top-level ports, the CSR counters, the CHI error-log codes and the register header are not written, so neither build has a CHI port, no top-level CHI test exists and the bounds of the port are measured only on its unit bench (chi_port_opcodes, chi_port_throughput). The Murphi model's fault traces in `dv/tests/cases/murphi/chi/` have no top-level replay yet. The port (link and port together) was laid out whole once, with the flow that make pnr runs for each unit (`syn/orfs/run_pnr.sh <folder> cmg_chi_port_top`, 8 threads), on a copy whose `rtl/cmg.f` lists the CHI files, because make pnr does not list the port until it is in the builds. It misses: 78,722 cells, 10,701.3 um2, setup -101.6 ps at the slow corner with one failing path, from chi_ans_i through the tracker to log_valid_o (a path from input to output under the port budgets of the constraints), hold +6.6 ps, +176.8 / +9.5 ps at the fast corner, 0 DRC, 0 unrouted. Every path between registers meets. The run took 2 hours 14 minutes, its detailed route 38 minutes at a peak of 24.3 GB, which needed a 16 GB swap file beside the 23 GB of memory. The fix is a register on the error-record output inside the port, which also removes the path that synthesis gave +4.8 ps; it is not yet made, so the second attempt has not run |
+| top-level CHI tests | failing, listed | the 7 directed tests, the 9 traffic, reset, rate and latency tests and the replay top_murphi_chi_credit_busy_entry are in `dv/known_issues.lst`. On their first run the reference model expected SrcID 0 in every port response, because its initial block cleared the node IDs that the bench set at time zero (the bench now sets them after reset), and in the directed tests it expected the first DBID after the bench's startup PrefetchTgt to be entry 0 where the port gave entry 1. Which side is right on the PrefetchTgt's entry is not decided. The tests were not run again after the node ID fix before this landing except in CI, so the CHI bounds (DBIDResp within 3 cycles, completion within 12, the rates) are measured only on the port's own bench (chi_port_opcodes, chi_port_throughput) |
+| CHI port after v1.1 | runs not done | make synth of both builds with the port, `make gate GATE_MODE=units` on the port's netlist, and a layout of cmg_amo_unit after its CHI event and log-code change were not run. The slice's two planted faults M49 and M50 name top_murphi_chi_gen_not_checked and have not run, because the unit "slice" is not enabled in make mutants |
+| CHI_ERR across chi_rst_ni | behaviour to note | when a Comp and a CompData both complete with an error in one cycle, the second error strobe leaves one cycle later from a backlog count, and chi_rst_ni in that cycle clears the backlog, so CHI_ERR counts one request fewer. The interface specification allows it. Found by reading the RTL |
 | csr mutant row | not drawn | the lines of cmg_csr changed for the two counters are case items and strobe assignments that no operator of the draw list alters, so the planned csr row has no line |
 
 Weaknesses found by reading or by the benches, not yet covered:

@@ -126,10 +126,13 @@ a CHI partner model (`dv/bfm/cmg_chi_partner.sv`), a k-induction proof of the
 link and planted faults. The tracker size is the configuration struct's
 `chi_entries`, 32 in both builds. The top-level bench has a partner on every
 slice's pins and feeds every flit to the reference model. Of its 22
-top-level CHI tests, the five Murphi replays listed in the verification plan
-pass, and the directed, traffic and large-build CHI tests have not passed
-yet (see the known issues), so the port's behaviour and bounds at the top
-level are not yet shown. These CHI changes came after the v1.1 tag, and
+top-level CHI tests, nine pass: five of the six Murphi replays,
+top_chi_latency and top_chi_latency_large, top_chi_chi_rst (chi_rst_ni alone
+in mid-traffic, with a flit in the first cycle after it) and top_chi_wake.
+The other eleven on the small build and two on the large build have not
+passed yet (see the
+known issues), so most of the port's behaviour and its rates are not yet
+shown at the top level. These CHI changes came after the v1.1 tag, and
 v1.2 is not tagged.
 
 ## Running
@@ -202,6 +205,8 @@ limits are the interface specification's.
 | Murphi home pipeline model, both modes | no violation | 945,655 states, no violation, and each of 13 planted bypass and decision faults fails within 10 cycles | make model |
 | formal proofs | ordering, exclusive ownership, nothing lost or duplicated, a bounded proof with its depth | 17 runs pass, 9 proofs by k-induction (router credit loop, buffer order, arbiter, switch, barrier releases, AMO serial order, the waiter's answers and wake order with a 4-entry table, and the CHI link layer's credits and flits), the queue-lock home in both modes bounded at 11 steps, the range home's three properties bounded at 16, 14 and 15 cycles, and 4 cover runs. They took 431 s of CPU in all in the CI run below, the longest 133 s | make formal |
 | RTL line and branch coverage | 90% and 90% | 99.3% of lines (3,729 of 3,754 line points) and 98.9% of branches (1,398 of 1,413) over the whole suite with no exclusion, and all 347 cover points hit | make coverage |
+| CHI, RXREQ flit to DBIDResp or ReadReceipt, zero load | at most 3 cycles | 3 cycles for every atomic, WriteNoSnpPtl and ordered ReadNoSnp on every slice of both builds | top_chi_latency, top_chi_latency_large |
+| CHI, data flit (or ReadNoSnp request) to CompData or Comp, zero load | at most 12 cycles | 8 cycles for every atomic, WriteNoSnpPtl and ReadNoSnp, 4 for CleanShared, on every slice of both builds | top_chi_latency, top_chi_latency_large |
 | planted faults | 30 drawn across the units, then rows drawn from the lines each feature changed, survivors proved or at most two waived | 43 rows: 39 killed, 3 proved equivalent (M18 and M12 by eqy, M07 by a SymbiYosys miter from reset), 1 waived (M29). Rows M31 to M39 were drawn from the lines changed for shared and exclusive locks, M40 to M42 from the CHI link layer and M43 to M46 from the CHI port, and all are killed. M14 to M16 left the table with their lines | make mutants, dv/csr/m18_eqy.sh, dv/formal/mutants/m07_equiv.sh, dv/formal/mutants/m12_eqy.sh |
 | CI run, `.ci/run` on a clean clone with an empty HOME | aim at half an hour, and at most 150 minutes of CPU so that a 2-core machine ends inside the 120-minute limit | 1,179 s (19 minutes) wall and 6,498 s (108 minutes) of CPU on 8 cores, every check passing (392 tests, 17 formal runs, coverage, 39 mutants killed and 3 proved, M29 waived). CPU by step: builds 3,377 s (top_large 1,467 s), tests 949 s, mutants 1,099 s, elab 402 s, formal 448 s, lint 222 s | .ci/run |
 
@@ -424,7 +429,7 @@ failing CI.
 | model_read_racing_writes | model weakness | with two writes to one window open at once, the reference model ends the race of an ARG0, ARG1 or STATUS read at the first B, so a read between the two B responses that shows the older value fails. No test presents such writes. Found by reading the model |
 | interrupt status bit 1 | behaviour to note | the error bit is set in every cycle the error log is non-empty, so writing 1 clears it only once the log is empty |
 | qlock_home proof | bounded | the proof of both modes does not close by k-induction, so make formal checks it to 11 steps from reset (bitwuzla). The counterexamples to induction that remain are about queue order, a writer placed against closures whose ACTIVE(k, W) the home has not yet taken, and closing them needs ranks for groups and closing writers in the harness. Two of the eight cover points (an ACTIVE(open) with group size 0, and two closures pending at once) are first reached at steps 13 and 15, beyond the proof's depth, and their cover run (`dv/formal/qlock/qlock_cover_deep.sby`, 652 s) is not in make formal. The other six are in make formal as qlock_home_cover |
-| top-level CHI tests | failing, listed | the 7 directed tests, the 9 traffic, reset, rate and latency tests and the replay top_murphi_chi_credit_busy_entry are in `dv/known_issues.lst`. On their first run the reference model expected SrcID 0 in every port response, because its initial block cleared the node IDs that the bench set at time zero (the bench now sets them after reset), and in the directed tests it expected the first DBID after the bench's startup PrefetchTgt to be entry 0 where the port gave entry 1. Which side is right on the PrefetchTgt's entry is not decided. The tests were not run again after the node ID fix before this landing except in CI, so the CHI bounds (DBIDResp within 3 cycles, completion within 12, the rates) are measured only on the port's own bench (chi_port_opcodes, chi_port_throughput) |
+| top-level CHI tests | failing, listed | eleven CHI tests on the small build and two on the large build are in `dv/known_issues.lst` with their first failure. Five directed tests stop on the reference model's expectation that a request takes the lowest free tracker entry, which the interface specification does not require, two random tests on the model's DataID check of CompData, top_chi_rst on an NDERR response the model rejects, top_chi_stress and top_chi_throughput on their own setup, and top_murphi_chi_credit_busy_entry on the port's assertion that each response queue always has a free place, which a full tracker with held TXDAT credits breaks without an overflow. None was examined further, so C1, C2, C4, C5 and C6 of the design review are covered at the top level only by tests that do not yet pass, and the CHI rates are measured only on the port's own bench (chi_port_throughput). |
 | CHI port after v1.1 | runs not done | make synth of both builds with the port, `make gate GATE_MODE=units` on the port's netlist, and a layout of cmg_amo_unit after its CHI event and log-code change were not run. The slice's two planted faults M49 and M50 name top_murphi_chi_gen_not_checked and have not run, because the unit "slice" is not enabled in make mutants |
 | CHI_ERR across chi_rst_ni | behaviour to note | when a Comp and a CompData both complete with an error in one cycle, the second error strobe leaves one cycle later from a backlog count, and chi_rst_ni in that cycle clears the backlog, so CHI_ERR counts one request fewer. The interface specification allows it. Found by reading the RTL |
 | csr mutant row | not drawn | the lines of cmg_csr changed for the two counters are case items and strobe assignments that no operator of the draw list alters, so the planned csr row has no line |

@@ -430,6 +430,7 @@ failing CI.
 | interrupt status bit 1 | behaviour to note | the error bit is set in every cycle the error log is non-empty, so writing 1 clears it only once the log is empty |
 | qlock_home proof | bounded | the proof of both modes does not close by k-induction, so make formal checks it to 11 steps from reset (bitwuzla). The counterexamples to induction that remain are about queue order, a writer placed against closures whose ACTIVE(k, W) the home has not yet taken, and closing them needs ranks for groups and closing writers in the harness. Two of the eight cover points (an ACTIVE(open) with group size 0, and two closures pending at once) are first reached at steps 13 and 15, beyond the proof's depth, and their cover run (`dv/formal/qlock/qlock_cover_deep.sby`, 652 s) is not in make formal. The other six are in make formal as qlock_home_cover |
 | top-level CHI tests | failing, listed | eleven CHI tests on the small build and two on the large build are in `dv/known_issues.lst` with their first failure. Five directed tests stop on the reference model's expectation that a request takes the lowest free tracker entry, which the interface specification does not require, two random tests on the model's DataID check of CompData, top_chi_rst on an NDERR response the model rejects, top_chi_stress and top_chi_throughput on their own setup, and top_murphi_chi_credit_busy_entry on the port's assertion that each response queue always has a free place, which a full tracker with held TXDAT credits breaks without an overflow. None was examined further, so C1, C2, C4, C5 and C6 of the design review are covered at the top level only by tests that do not yet pass, and the CHI rates are measured only on the port's own bench (chi_port_throughput). |
+| top_rw_random_reduced | regression, listed | it passed on release 1.1 and fails on top_reduced since the CHI port and its partners were added (seed 504): tile 5 launches window 0 before reading its outcome and the launch is answered 2 where the model expects 0. top_rw_random_small, top_rw_random_small_2 and top_rw_random_large pass. Not yet examined |
 | CHI port after v1.1 | runs not done | make synth of both builds with the port, `make gate GATE_MODE=units` on the port's netlist, and a layout of cmg_amo_unit after its CHI event and log-code change were not run. The slice's two planted faults M49 and M50 name top_murphi_chi_gen_not_checked and have not run, because the unit "slice" is not enabled in make mutants |
 | CHI_ERR across chi_rst_ni | behaviour to note | when a Comp and a CompData both complete with an error in one cycle, the second error strobe leaves one cycle later from a backlog count, and chi_rst_ni in that cycle clears the backlog, so CHI_ERR counts one request fewer. The interface specification allows it. Found by reading the RTL |
 | csr mutant row | not drawn | the lines of cmg_csr changed for the two counters are case items and strobe assignments that no operator of the draw list alters, so the planned csr row has no line |

@@ -5,6 +5,8 @@ Writes a testbench that takes one unit's synthesized netlist from X through
 rst_ni with every other input held at zero, and fails when a control output of
 the unit is X or Z during the last reset cycle or in any of the cycles after
 it. The other outputs are listed with their unknown bits but do not fail.
+The CHI port's chi_rst_ni falls and rises with rst_ni, and after the reset its
+partner brings both links up, so that credits flow.
 """
 import re
 import sys
@@ -17,10 +19,29 @@ EVENT_BITS = 10
 # whole ports that are handshakes, levels or reset-value registers
 CONTROL_NAME = re.compile(r"(valid|ready|done|room|used|pop|irq|wait_req|wake|doorbell)_o$")
 
+# CHI pins other than the flits, and the CHI error strobe
+CHI_CONTROL = re.compile(
+    r"^chi_\w*(lcrdv|flitpend|flitv|linkactiveack|linkactivereq|sactive|err)_o$")
+
+# resets that fall and rise with rst_ni
+RESETS = ("rst_ni", "chi_rst_ni")
+
+# Inputs driven after the reset, by module. The CHI partner asks for the receive link,
+# acknowledges the transmit link a cycle after the port asks, and sends no flit. The
+# zeroing has ended and the AMO unit holds no CHI operation, so REQ credits go out, and
+# the bench fails unless both receive channels send one.
+PARTNER = {
+    "cmg_chi_port_top": {
+        "raised": ["chi_rxlinkactivereq_i", "init_done_i", "chi_amo_idle_i"],
+        "follow": [("chi_txlinkactiveack_i", "chi_txlinkactivereq_o")],
+        "seen": ["chi_rxreq_lcrdv_o", "chi_rxdat_lcrdv_o"],
+    },
+}
+
 
 def control_bits(name, width):
     """The bits of an output port that carry control, or None for a data port."""
-    if CONTROL_NAME.search(name) or name in ("credit_o", "cfg_o"):
+    if CONTROL_NAME.search(name) or CHI_CONTROL.match(name) or name in ("credit_o", "cfg_o"):
         return list(range(width))
 
     # cmg_link_t per router port: valid is its top bit
@@ -86,9 +107,11 @@ def main():
 
     lines = ["`timescale 1ns / 1ps", "", "module tb_unit_reset;", "",
              "  integer errors;", "  integer unknown;", "  integer cycle;",
-             "  reg clk_i;", "  reg rst_ni;"]
+             "  reg clk_i;"]
+    resets = [name for name in RESETS if name in names]
+    lines += [f"  reg {name};" for name in resets]
     for direction, name, width in ports:
-        if name in ("clk_i", "rst_ni"):
+        if name == "clk_i" or name in resets:
             continue
         kind = "reg" if direction == "input" else "wire"
         lines.append(f"  {kind} [{width - 1}:0] {name};")
@@ -116,28 +139,49 @@ def main():
     lines += ["  task check_outputs;", "    begin"] + checks + ["    end", "  endtask", ""]
 
     inputs = [name for direction, name, _ in ports
-              if direction == "input" and name not in ("clk_i", "rst_ni")]
+              if direction == "input" and name != "clk_i" and name not in resets]
+    partner = PARTNER.get(module, {"raised": [], "follow": [], "seen": []})
+    for name in partner["raised"] + [pin for pin, _ in partner["follow"]]:
+        if name not in inputs:
+            sys.exit(f"unit_reset: {module} has no input {name}")
+    for name in [source for _, source in partner["follow"]] + partner["seen"]:
+        if name not in names or name in inputs:
+            sys.exit(f"unit_reset: {module} has no output {name}")
+    lines += [f"  integer {name}_seen = 0;" for name in partner["seen"]]
+    for pin, source in partner["follow"]:
+        lines.append(f"  always @(posedge clk_i) if (rst_ni === 1'b1) {pin} <= {source};")
+    if partner["follow"]:
+        lines.append("")
+
     lines += ["  initial begin",
               "    errors = 0;",
               "    cycle = 0;",
-              "    clk_i = 1'b0;",
-              "    rst_ni = 1'b0;"]
+              "    clk_i = 1'b0;"]
+    lines += [f"    {name} = 1'b0;" for name in resets]
     lines += [f"    {name} = '0;" for name in inputs]
     lines += [f"    repeat ({2 * RESET_CYCLES}) #5 clk_i = ~clk_i;",
               "    #2;",
               "    unknown = 0;",
               "    check_outputs;",
               "    errors = errors + unknown;",
-              "    #3 rst_ni = 1'b1;",
-              f"    for (cycle = 1; cycle <= {CHECK_CYCLES}; cycle = cycle + 1) begin",
+              "    #3;"]
+    lines += [f"    {name} = 1'b1;" for name in resets + partner["raised"]]
+    lines += [f"    for (cycle = 1; cycle <= {CHECK_CYCLES}; cycle = cycle + 1) begin",
               "      #5 clk_i = 1'b1;",
               "      #2 unknown = 0;",
               "      check_outputs;",
-              "      errors = errors + unknown;",
-              "      #3 clk_i = 1'b0;",
-              "    end",
-              "    if (errors != 0) begin",
-              f"      $display(\"FAIL: {module}, %0d unknown control outputs\", errors);",
+              "      errors = errors + unknown;"]
+    lines += [f"      if ({name} === 1'b1) {name}_seen = 1;" for name in partner["seen"]]
+    lines += ["      #3 clk_i = 1'b0;",
+              "    end"]
+    for name in partner["seen"]:
+        lines += [f"    if ({name}_seen == 0) begin",
+                  f"      $display(\"ERROR {name} never rose after the reset\");",
+                  "      errors = errors + 1;",
+                  "    end"]
+    failure = "unknown control outputs" + (" or credits missing" if partner["seen"] else "")
+    lines += ["    if (errors != 0) begin",
+              f"      $display(\"FAIL: {module}, %0d {failure}\", errors);",
               "      $fatal(1);",
               "    end",
               f"    $display(\"PASS: {module} left reset with every control output known\");",

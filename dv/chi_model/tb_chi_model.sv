@@ -20,6 +20,8 @@ module tb_chi_model;
   localparam logic [6:0] AtomicSwap = 7'h38;
   localparam logic [6:0] AtomicCompare = 7'h39;
   localparam logic [6:0] PrefetchTgt = 7'h3A;
+  localparam logic [6:0] WriteNoSnpPtlCleanSh = 7'h60;
+  localparam logic [6:0] WriteNoSnpFullCleanShPerSep = 7'h52;
   localparam logic [6:0] Unassigned = 7'h7F;
   localparam logic [2:0] Add = 3'd0;
   localparam logic [2:0] Clr = 3'd1;
@@ -35,6 +37,7 @@ module tb_chi_model;
   localparam logic [4:0] DbidResp = 5'h06;
   localparam logic [4:0] ReadReceipt = 5'h08;
   localparam logic [4:0] Persist = 5'h0C;
+  localparam logic [4:0] CompCmo = 5'h14;
   localparam logic [3:0] CompData = 4'h4;
   localparam logic [3:0] DataSepResp = 4'hB;
   localparam logic [3:0] WriteData = 4'h3;
@@ -373,7 +376,23 @@ module tb_chi_model;
     txrsp(response(DbidResp, txn, 12'd0));
     rxdat(write_data(12'd0, '1, '1));
     rxdat(write_data(12'd0, '1, '1));
-    txrsp(response(Comp, txn, 12'd0, wrong ? Ok : Nderr));
+    txrsp(response(Comp, txn, 12'd0, wrong && variant == 0 ? Ok : Nderr));
+
+    // combined writes, every completion with NDERR
+    txn = take_txn();
+    rxreq(request(WriteNoSnpPtlCleanSh, 3'd3, 48'h200, txn));
+    txrsp(response(DbidResp, txn, 12'd0));
+    rxdat(write_data(12'd0, '1, '1));
+    txrsp(response(Comp, txn, 12'd0, Nderr));
+    txrsp(response(CompCmo, txn, 12'd0, wrong && variant == 1 ? Ok : Nderr));
+    txn = take_txn();
+    rxreq(request(WriteNoSnpFullCleanShPerSep, 3'd6, 48'h200, txn));
+    txrsp(response(DbidResp, txn, 12'd0));
+    rxdat(write_data(12'd0, '1, '1));
+    rxdat(write_data(12'd0, '1, '1));
+    txrsp(response(Comp, txn, 12'd0, Nderr));
+    txrsp(response(CompCmo, txn, 12'd0, Nderr));
+    txrsp(response(Persist, 12'd0, 12'h05A, wrong && variant == 2 ? Ok : Nderr));
 
     // unsupported opcode without data, and a separate-data read
     txn = take_txn();
@@ -394,6 +413,11 @@ module tb_chi_model;
     rxreq(request(ReadNoSnp, 3'd6, 48'h200, txn));
     txdat(read_data(48'h200, txn, '0, Nderr, RespUc, '0, CompData, 2'b10));
     txdat(read_data(48'h200, txn, '0, Nderr, RespUc, '0, CompData, 2'b00));
+    txn = take_txn();
+    rxreq(request(ReadNoSnp, 3'd6, 48'h220, txn));
+    txdat(read_data(48'h220, txn, '0, Nderr, RespUc, '0, CompData, 2'b00));
+    txdat(read_data(
+          48'h220, txn, '0, Nderr, RespUc, '0, CompData, wrong && variant == 3 ? 2'b00 : 2'b10));
 
     // alignment: a 4-byte AtomicSwap at an odd address
     txn = take_txn();
@@ -477,6 +501,28 @@ module tb_chi_model;
     txrsp(response(Comp, second, 12'd1));
     read(3'd3, 48'h400, lanes(48'h400, wrong ? 64'hAAAA : 64'hBBBB));
     expect_word(17'h400, 64'hBBBB);
+  endtask
+
+  // A PrefetchTgt holds its entry for a time that no flit shows, so the next request can take
+  // entry 1 and the one after entry 0. With both done, entry 0 is the lowest free one.
+  task automatic test_entries();
+    logic [11:0] first = take_txn();
+    logic [11:0] second = take_txn();
+    logic [11:0] third = take_txn();
+    rxreq(request(PrefetchTgt, 3'd0, 48'h0, take_txn()));
+    rxreq(request(AtomicStore | Add, 3'd3, 48'h480, first));
+    txrsp(response(DbidResp, first, 12'd1));
+    rxreq(request(WriteNoSnpPtl, 3'd3, 48'h488, second));
+    txrsp(response(DbidResp, second, wrong && variant == 0 ? 12'd1 : 12'd0));
+    rxdat(write_data(12'd1, lanes(48'h480, 64'h1), '1));
+    rxdat(write_data(12'd0, lanes(48'h488, 64'h2), '1));
+    txrsp(response(Comp, first, 12'd1));
+    txrsp(response(Comp, second, wrong && variant == 1 ? 12'd1 : 12'd0));
+    rxreq(request(WriteNoSnpPtl, 3'd3, 48'h488, third));
+    txrsp(response(DbidResp, third, wrong && variant == 2 ? 12'd2 : 12'd0));
+    rxdat(write_data(wrong && variant == 2 ? 12'd2 : 12'd0, lanes(48'h488, 64'h3), '1));
+    txrsp(response(Comp, third, wrong && variant == 2 ? 12'd2 : 12'd0));
+    read(3'd3, 48'h488, lanes(48'h488, 64'h3));
   endtask
 
   // chi_rst_ni with an atomic issued: executed or not, its answer never comes
@@ -602,6 +648,7 @@ module tb_chi_model;
       "refusals": test_refusals();
       "poison": test_poison();
       "order": test_order();
+      "entries": test_entries();
       "port_reset": test_port_reset();
       "subsystem_reset": test_subsystem_reset();
       "wake": test_wake();

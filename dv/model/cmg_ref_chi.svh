@@ -77,6 +77,7 @@
     int unsigned           op_id;
     bit                    done_seen;
     logic [1:0]            done_err;
+    bit                    silent;
   } chi_entry_t;
 
   logic [10:0] chi_node[NumSlices];
@@ -295,14 +296,17 @@
     return (v >> 1) == 0;
   endfunction
 
-  // entries that the lowest-free rule allows; an entry freed in this cycle may or may not be
-  // taken again in it, and an entry not yet pinned by its DBID keeps all its candidates busy
+  // Entries that the lowest-free rule allows. An entry freed in this cycle may or may not be
+  // taken again in it, and an entry not yet pinned by its DBID keeps all its candidates busy.
+  // A PrefetchTgt or PCrdReturn holds its entry until it passes the issue point, which no flit
+  // shows, so its candidates stay possibly busy until a younger request completes.
   function automatic logic [ChiEntries-1:0] chi_allocate(int unsigned slice);
     logic [ChiEntries-1:0] busy = '0;
     logic [ChiEntries-1:0] maybe = '0;
     logic [ChiEntries-1:0] options = '0;
     foreach (chi_open[slice][k]) begin
-      if ($countones(chi_open[slice][k].entries) == 1) busy |= chi_open[slice][k].entries;
+      if (!chi_open[slice][k].silent && $countones(chi_open[slice][k].entries) == 1)
+        busy |= chi_open[slice][k].entries;
       else maybe |= chi_open[slice][k].entries;
     end
     for (int unsigned e = 0; e < ChiEntries; e++) begin
@@ -382,6 +386,7 @@
       if (opcode inside {7'h52, 7'h62}) chi_expect(entry, ChiPersist);
     end else if (opcode == ChiPrefetchTgt || opcode == ChiPCrdReturn) begin
       entry.ending = ChiEndNothing;
+      entry.silent = 1'b1;
     end else begin
       chi_expect(entry, ChiComp);
       if (opcode == ChiCleanSharedPersistSep) chi_expect(entry, ChiPersist);
@@ -398,7 +403,6 @@
     end else if (entry.ending == ChiEndExecuted) begin
       entry.op_id = chi_new_op(slice, entry);
     end
-    if (entry.rsp_count == 0 && entry.dat_out == 0 && !entry.first_wanted) return;
     chi_open[slice].push_back(entry);
   endfunction
 
@@ -468,7 +472,7 @@
     end
     // the port drops a data flit that no entry expects
     if (match < 0) return;
-    chi_open[slice][match].entries = 1 << e;
+    chi_pin(slice, match, e);
     chi_open[slice][match].data_seen++;
     if (chi_open[slice][match].data_seen == 1) chi_take_data(slice, match, flit);
     chi_free_check(slice);
@@ -646,7 +650,7 @@
     if (opcode inside {ChiDbidResp, ChiComp, ChiCompCmo}) begin
       chi_check(dbid < ChiEntries && entry.entries[dbid[4:0]], $sformatf(
                 "%s DBID %0h, expected one of %b", name, dbid, entry.entries));
-      if (dbid < ChiEntries) chi_open[slice][match].entries = 1 << dbid;
+      if (dbid < ChiEntries) chi_pin(slice, match, dbid);
     end
 
     if (opcode == entry.first_opcode && entry.first_wanted && !entry.first_seen) begin
@@ -659,7 +663,8 @@
       chi_open[slice][match].rsp_after = entry.rsp_after >> 5;
       chi_open[slice][match].rsp_count--;
       if (opcode == ChiComp) chi_done(slice, match, err, 1'b0, '0);
-      else chi_check(err == ChiOk, $sformatf("%s RespErr %0d", name, err));
+      else chi_check(chi_later_ok(chi_open[slice][match], err), $sformatf(
+                     "%s RespErr %0d after Comp RespErr %0d", name, err, entry.done_err));
     end
     chi_free_check(slice);
   endfunction
@@ -720,10 +725,13 @@
               "%s before DBIDResp or ReadReceipt", name));
     chi_check(entry.data_seen == entry.data_in, $sformatf("%s before all write data", name));
     if (entry.dat_out == 1) begin
-      chi_check(flit[81:80] == {entry.addr[5], 1'b0}, $sformatf("%s DataID %b", name, flit[81:80]));
+      chi_check(flit[81:80] == {entry.addr[5], 1'b0}, $sformatf(
+                "%s DataID %b at Addr %0h Size %0d", name, flit[81:80], entry.addr, entry.size));
     end else begin
-      chi_check(flit[81:80] inside {2'b00, 2'b10} && flit[81:80] != entry.dataid_seen, $sformatf(
-                "%s DataID %b", name, flit[81:80]));
+      chi_check(flit[81:80] inside {2'b00, 2'b10} && (entry.dat_seen == 0 ||
+                                                     flit[81:80] != entry.dataid_seen), $sformatf(
+                "%s DataID %b, flit %0d of %0d", name, flit[81:80], entry.dat_seen + 1,
+                entry.dat_out));
       chi_open[slice][match].dataid_seen = flit[81:80];
     end
     chi_open[slice][match].dat_seen++;
@@ -754,21 +762,59 @@
     chi_free_check(slice);
   endfunction
 
-  // entries whose last response has left and whose last data has arrived are freed
+  // Entries whose last response has left and whose last data has arrived are freed. A
+  // PrefetchTgt or PCrdReturn has passed the issue point once a younger request has completed.
   function automatic void chi_free_check(int unsigned slice);
     chi_entry_t keep[$];
+    bit younger_done = 1'b0;
+    bit freed[$];
+    for (int k = chi_open[slice].size() - 1; k >= 0; k--) begin
+      chi_entry_t entry = chi_open[slice][k];
+      if (entry.silent) begin
+        freed.push_front(younger_done || entry.entries == 0);
+      end else begin
+        freed.push_front((!entry.first_wanted || entry.first_seen) && entry.rsp_count == 0 &&
+                         entry.dat_seen == entry.dat_out && entry.data_seen == entry.data_in);
+      end
+      if (entry.done_seen) younger_done = 1'b1;
+    end
     foreach (chi_open[slice][k]) begin
       chi_entry_t entry = chi_open[slice][k];
-      if ((!entry.first_wanted || entry.first_seen) && entry.rsp_count == 0 &&
-          entry.dat_seen == entry.dat_out && entry.data_seen == entry.data_in) begin
-        for (int unsigned e = 0; e < ChiEntries; e++) begin
-          if (entry.entries[e] && $countones(entry.entries) == 1) chi_freed_cycle[slice][e] = cycle;
-        end
-      end else begin
+      if (!freed[k]) begin
         keep.push_back(entry);
+        continue;
+      end
+      for (int unsigned e = 0; e < ChiEntries; e++) begin
+        if (entry.entries[e] && (entry.silent || $countones(entry.entries) == 1))
+          chi_freed_cycle[slice][e] = cycle;
       end
     end
     chi_open[slice] = keep;
+  endfunction
+
+  // A DBID or the TxnID of a write data flit pins entry e to request k. No other open request
+  // can hold it, so it leaves their candidates.
+  function automatic void chi_pin(int unsigned slice, int unsigned k, int unsigned e);
+    foreach (chi_open[slice][j]) begin
+      chi_entry_t other = chi_open[slice][j];
+      if (j == k || !other.entries[e]) continue;
+      if (!other.silent && other.entries == ChiEntries'(1) << e) begin
+        fail($sformatf("CHI port %0d: entry %0d given to TxnID %0h while TxnID %0h holds it",
+                       slice, e, chi_txn(chi_open[slice][k].flit), chi_txn(other.flit)));
+      end
+      chi_open[slice][j].entries[e] = 1'b0;
+    end
+    chi_open[slice][k].entries = ChiEntries'(1) << e;
+  endfunction
+
+  // CompCMO and Persist carry the error of the request's Comp
+  function automatic bit chi_later_ok(chi_entry_t entry, logic [1:0] err);
+    case (entry.ending)
+      ChiEndRefused, ChiEndPoisoned, ChiEndResetError: return err == ChiNderr;
+      ChiEndResetEither:
+      return entry.done_seen ? err == entry.done_err : err inside {ChiOk, ChiNderr};
+      default: return err == ChiOk;
+    endcase
   endfunction
 
   // chi_rst_ni of one port: operations already issued may still execute, and every answer
@@ -801,8 +847,9 @@
       foreach (chi_open[slice][k]) begin
         chi_entry_t entry = chi_open[slice][k];
         chi_open[slice][k].op_id = 0;
-        if (entry.done_seen || entry.ending inside {ChiEndRefused, ChiEndPoisoned, ChiEndResetError,
-                                                    ChiEndResetEither})
+        if (entry.silent || entry.done_seen || entry.ending inside {ChiEndRefused, ChiEndPoisoned,
+                                                                    ChiEndResetError,
+                                                                    ChiEndResetEither})
           continue;
         chi_open[slice][k].ending = entry.data_seen == entry.data_in ? ChiEndResetEither : ChiEndResetError;
       end
@@ -829,12 +876,15 @@
   endfunction
 
   function automatic int unsigned chi_outstanding(int unsigned slice);
-    return chi_open[slice].size();
+    int unsigned count = 0;
+    foreach (chi_open[slice][k]) if (!chi_open[slice][k].silent) count++;
+    return count;
   endfunction
 
   function automatic void chi_drain();
     for (int unsigned slice = 0; slice < NumSlices; slice++) begin
       foreach (chi_open[slice][k]) begin
+        if (chi_open[slice][k].silent) continue;
         fail($sformatf(
              "CHI port %0d TxnID %0h opcode %0h still open at the end",
              slice,

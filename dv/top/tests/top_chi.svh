@@ -276,6 +276,12 @@
     $display("%s: %0d records of the CHI codes", what, count);
   endtask
 
+  // The log holds 16 records, fewer than the test makes, so it is read after each group.
+  task automatic chi_drain_log(string what);
+    wait_cycles(20);
+    chi_check_log(what);
+  endtask
+
   task automatic chi_check_counters();
     for (int unsigned s = 0; s < NumSlices; s++) begin
       logic [31:0] value;
@@ -328,6 +334,7 @@
     chi_submit(slice, chi_read(bypass));
     chi_collect("bypass");
     expect_disarmed("CHI write before the bypass");
+    chi_drain_log("records of the bad words");
 
     // poisoned write data
     request = chi_write(chi_addr(slice, 92), Size8, 64'h77);
@@ -358,6 +365,7 @@
     request.poison[0] = 4'(1 << (request.addr[4:3] ^ 1));
     chi_run(slice, request, record);
     chi_check_error("compare poisoned in its swap half", record, RespErrNonData);
+    chi_drain_log("records of poisoned data");
 
     // sizes and alignments that the port refuses
     chi_run(slice, chi_atomic(ReqAtomicLoad, chi_addr(slice, 93), Size2, 1'b0, 64'h1), record);
@@ -384,6 +392,7 @@
     request.read_flits = 2;
     chi_run(slice, request, record);
     chi_check_error("reserved size", record, RespErrNonData);
+    chi_drain_log("records of refused sizes");
 
     // opcodes that the port refuses
     request = chi_plain(ReqReadNoSnpSep, chi_addr(slice, 95), Size8);
@@ -402,6 +411,7 @@
     chi_check_error("WriteNoSnpFullCleanShPerSep", record, RespErrNonData);
     chi_run(slice, chi_plain(7'h7f, chi_addr(slice, 95), Size8), record);
     chi_check_error("reserved opcode", record, RespErrNonData);
+    chi_drain_log("records of refused opcodes");
 
     // cache maintenance has nothing to do, and is refused at alias 3
     foreach (maintenance[i]) begin

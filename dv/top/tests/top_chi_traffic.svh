@@ -486,20 +486,6 @@
 
   // throughput
 
-  // rate between the first and the last completion of a finished stream
-  function automatic real traffic_stream_rate(int unsigned s, int unsigned handles[$],
-                                              output longint unsigned span);
-    longint unsigned first = '1;
-    longint unsigned last = 0;
-    foreach (handles[i]) begin
-      longint unsigned done_at = traffic_completion_cycle(traffic_records[s][handles[i]]);
-      if (done_at < first) first = done_at;
-      if (done_at > last) last = done_at;
-    end
-    span = last - first;
-    return real'(handles.size() - 1) / real'(span);
-  endfunction
-
   // the stream kinds: 0 requests that return data, 1 writes, 2 one word
   function automatic chi_request_t traffic_stream_request(int unsigned s, int unsigned kind,
                                                           int unsigned n, int unsigned base);
@@ -531,111 +517,218 @@
     endcase
   endfunction
 
-  task automatic traffic_stream(int unsigned kind, int unsigned count, int unsigned base);
-    string names[3] = '{
-        "requests that return data, distinct words",
-        "WriteNoSnpPtl and AtomicStore, distinct words",
-        "one word, mixed kinds"
-    };
-    int unsigned per[3] = '{1, 2, 2};
-    int unsigned handles[NumSlices][$];
-    for (int unsigned n = 0; n < count; n++) begin
-      for (int unsigned s = 0; s < NumSlices; s++) begin
-        handles[s].push_back(traffic_submit(s, traffic_stream_request(s, kind, n, base)));
+  string traffic_kind_names[3] = '{
+      "requests that return data, distinct words",
+      "WriteNoSnpPtl and AtomicStore, distinct words",
+      "one word, mixed kinds"
+  };
+  int unsigned traffic_kind_per[3] = '{1, 2, 2};
+
+  function automatic string traffic_verdict(bit met);
+    if (met) return "met";
+    return "MISSED";
+  endfunction
+
+  function automatic string traffic_target(int unsigned per);
+    if (per == 1) return "1 per cycle";
+    return $sformatf("1 per %0d cycles", per);
+  endfunction
+
+  // A feeder keeps a backlog of requests at the partner until count are sent (0 runs until
+  // traffic_feed_stop). The backlog is kept short, because every open request's record is
+  // copied at each falling edge.
+  bit traffic_feed_stop = 1'b0;
+  int unsigned traffic_feed_handles[NumSlices][$];
+
+  task automatic traffic_feed(int unsigned s, int unsigned kind, int unsigned count,
+                              int unsigned base);
+    int unsigned backlog = 48;
+    int unsigned done_before = traffic_partner_completed[s];
+    int unsigned sent = 0;
+    while (count == 0 ? !traffic_feed_stop : sent < count) begin
+      while (sent - (traffic_partner_completed[s] - done_before) < backlog &&
+             (count == 0 || sent < count)) begin
+        traffic_feed_handles[s].push_back(traffic_submit(
+                                          s, traffic_stream_request(s, kind, sent, base)));
+        sent++;
       end
-    end
-    traffic_wait_all_idle();
-    for (int unsigned s = 0; s < NumSlices; s++) begin
-      longint unsigned span;
-      real rate = traffic_stream_rate(s, handles[s], span);
-      bit met = (count + 1) * per[kind] >= span;
-      $display(
-          "CHI throughput, slice %0d, %s: %0d in %0d cycles, %.3f per cycle, target 1 per %0d cycles: %s",
-          s, names[kind], count - 1, span, rate, per[kind], met ? "met" : "MISSED");
-      if (!met) error($sformatf("slice %0d %s below 1 per %0d cycles", s, names[kind], per[kind]));
+      @(posedge clk);
     end
   endtask
 
-  // slice 0 shared by the tile drivers of top_amo_throughput and a CHI stream
-  task automatic traffic_shared_rate();
-    int unsigned handles[$];
-    logic [31:0] amo_first;
-    logic [31:0] amo_last;
-    int unsigned traffic_first;
-    int unsigned traffic_last;
-    longint unsigned first_cycle;
-    longint unsigned last_cycle;
-    real amo_rate;
-    real traffic_rate;
+  // first to last completion of a finished stream
+  task automatic traffic_stream(int unsigned kind, int unsigned count, int unsigned base);
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      traffic_feed_handles[s].delete();
+      fork
+        automatic int unsigned slice = s;
+        traffic_feed(slice, kind, count, base);
+      join_none
+    end
+    wait fork;
+    traffic_wait_all_idle();
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      longint unsigned first = '1;
+      longint unsigned last = 0;
+      longint unsigned span;
+      bit met;
+      foreach (traffic_feed_handles[s][i]) begin
+        longint unsigned done_at = traffic_completion_cycle(
+            traffic_records[s][traffic_feed_handles[s][i]]
+        );
+        if (done_at < first) first = done_at;
+        if (done_at > last) last = done_at;
+      end
+      span = last - first;
+      met  = (count - 1) * traffic_kind_per[kind] >= span;
+      $display(
+          "top_chi_throughput: slice %0d, %s, %0d completions in %0d cycles, %.3f per cycle, target %s, %s",
+          s, traffic_kind_names[kind], count - 1, span, real'(count - 1) / real'(span),
+          traffic_target(traffic_kind_per[kind]), traffic_verdict(met));
+      if (!met) begin
+        error($sformatf(
+              "slice %0d %s at %.3f per cycle, below 1 per %0d cycles",
+              s,
+              traffic_kind_names[kind],
+              real'(count - 1) / real'(span),
+              traffic_kind_per[kind]
+              ));
+      end
+    end
+  endtask
+
+  // tile AMOs from the drivers of top_amo_throughput until traffic_tiles_stop
+  bit traffic_tiles_stop = 1'b0;
+  int unsigned traffic_tiles_active = 0;
+
+  task automatic traffic_tile_drive(int unsigned t, int unsigned w, bit one_word);
+    logic [SyncAddrW-1:0] addr = one_word ? sync_addr(
+        0, 40
+    ) : sync_addr(
+        0, 100 + t * NumWindows + w
+    );
+    logic [3:0] opcodes[4] = '{AmoAdd, AmoXor, AmoSwap, AmoUmax};
+    while (!traffic_tiles_stop) begin
+      logic [63:0] old;
+      logic [ 3:0] opcode = one_word ? AmoAdd : opcodes[$urandom_range(3, 0)];
+      amo_ok(t, w, addr, opcode, 1'b1, WakeNone, {$urandom, $urandom}, old);
+    end
+    traffic_tiles_active--;
+  endtask
+
+  task automatic traffic_tiles_start(bit one_word);
+    traffic_tiles_stop = 1'b0;
     foreach (amo_drivers[i]) begin
       set_traffic(amo_drivers[i], 0, 0);
       set_gate(amo_drivers[i], 1'b0, 0, 0, 1, 1);
-    end
-    amo_active = 0;
-    for (int unsigned i = 0; i < 8; i++) begin
       for (int unsigned w = 0; w < NumWindows; w++) begin
-        amo_active++;
+        traffic_tiles_active++;
         fork
           automatic int unsigned tile = amo_drivers[i];
           automatic int unsigned window = w;
-          amo_drive(tile, window, 12, 1'b0);
+          traffic_tile_drive(tile, window, one_word);
         join_none
       end
     end
-    for (int unsigned n = 0; n < 1600; n++) begin
-      handles.push_back(traffic_submit(0, traffic_stream_request(0, 0, n, 512)));
-    end
-    wait_cycles(400);
+  endtask
+
+  // Counts over one window, from APB reads of AMO at its edges and the partner's completions.
+  // The reads are a cycle or two off the edges, so two operations of slack are allowed.
+  task automatic traffic_window(int unsigned warm, int unsigned length, output int unsigned tiles,
+                                output int unsigned requests, output int unsigned cycles);
+    logic [31:0] amo_first;
+    logic [31:0] amo_last;
+    int unsigned chi_first;
+    longint unsigned first_cycle;
+    wait_cycles(warm);
     read_counter(0, CntAmo, amo_first);
-    traffic_first = traffic_partner_completed[0];
-    first_cycle   = cycle;
-    wait_cycles(1000);
+    chi_first   = traffic_partner_completed[0];
+    first_cycle = cycle;
+    wait_cycles(length);
     read_counter(0, CntAmo, amo_last);
-    traffic_last = traffic_partner_completed[0];
-    last_cycle   = cycle;
-    if (amo_active != 8 * NumWindows || !traffic_busy[0]) begin
-      error("a source ran dry before the shared measurement ended, rate not measured");
-    end
-    amo_rate = real'(amo_last - amo_first) / real'(last_cycle - first_cycle);
-    traffic_rate = real'(traffic_last - traffic_first) / real'(last_cycle - first_cycle);
+    requests = traffic_partner_completed[0] - chi_first;
+    cycles = cycle - first_cycle;
+    tiles = amo_last - amo_first;
+  endtask
+
+  function automatic bit traffic_rate_met(int unsigned counted, int unsigned cycles,
+                                          int unsigned per);
+    return (counted + 2) * per >= cycles;
+  endfunction
+
+  // the tile figures of top_amo_throughput, with the port idle
+  task automatic traffic_tiles_alone(bit one_word);
+    int unsigned tiles;
+    int unsigned requests;
+    int unsigned cycles;
+    int unsigned per = one_word ? 2 : 1;
+    string words = "distinct words";
+    bit met;
+    if (one_word) words = "one word";
+    traffic_tiles_start(one_word);
+    traffic_window(300, 500, tiles, requests, cycles);
+    traffic_tiles_stop = 1'b1;
+    wait (traffic_tiles_active == 0);
+    met = traffic_rate_met(tiles, cycles, per) && requests == 0;
     $display(
-        "CHI and mesh on slice 0: tile AMOs %0d and CHI requests %0d in %0d cycles, %.3f and %.3f per cycle, target at least 0.5 each: %s",
-        amo_last - amo_first, traffic_last - traffic_first, last_cycle - first_cycle, amo_rate,
-        traffic_rate,
-        (amo_last - amo_first + 2) * 2 >= last_cycle - first_cycle && (traffic_last - traffic_first + 2) * 2 >= last_cycle - first_cycle ? "met" : "MISSED");
-    if ((amo_last - amo_first + 2) * 2 < last_cycle - first_cycle) begin
-      error($sformatf("tile AMOs at %.3f per cycle beside the CHI port", amo_rate));
-    end
-    if ((traffic_last - traffic_first + 2) * 2 < last_cycle - first_cycle) begin
-      error($sformatf("CHI requests at %.3f per cycle beside the tile AMOs", traffic_rate));
-    end
-    wait fork;
+        "top_chi_throughput: tile AMOs at slice 0 with the CHI port idle, %s, %0d in %0d cycles, %.3f per cycle, target %s, %s",
+        words, tiles, cycles, real'(tiles) / real'(cycles), traffic_target(per), traffic_verdict(
+        met));
+    if (!met) error($sformatf("tile AMO rate %.3f per cycle", real'(tiles) / real'(cycles)));
+  endtask
+
+  // a CHI stream of one kind beside the tile drivers on slice 0, each held to half its own rate
+  task automatic traffic_shared(int unsigned kind);
+    int unsigned tiles;
+    int unsigned requests;
+    int unsigned cycles;
+    int unsigned tile_per = kind == 2 ? 4 : 2;
+    int unsigned chi_per = 2 * traffic_kind_per[kind];
+    bit tiles_met;
+    bit chi_met;
+    traffic_tiles_start(kind == 2);
+    traffic_feed_stop = 1'b0;
+    traffic_feed_handles[0].delete();
+    fork
+      traffic_feed(0, kind, 0, kind == 2 ? 40 : 512);
+    join_none
+    traffic_window(200, 500, tiles, requests, cycles);
+    traffic_tiles_stop = 1'b1;
+    traffic_feed_stop  = 1'b1;
+    wait (traffic_tiles_active == 0);
     traffic_wait_idle(0);
+    tiles_met = traffic_rate_met(tiles, cycles, tile_per);
+    chi_met   = traffic_rate_met(requests, cycles, chi_per);
+    $display(
+        "top_chi_throughput: CHI and tiles at slice 0, %s, tile AMOs %0d and CHI requests %0d in %0d cycles, %.3f and %.3f per cycle, targets 1 per %0d and 1 per %0d cycles, %s",
+        traffic_kind_names[kind], tiles, requests, cycles, real'(tiles) / real'(cycles),
+        real'(requests) / real'(cycles), tile_per, chi_per, traffic_verdict(tiles_met && chi_met));
+    if (!tiles_met) begin
+      error($sformatf(
+            "tile AMOs at %.3f per cycle beside CHI %s",
+            real'(tiles) / real'(cycles),
+            traffic_kind_names[kind]
+            ));
+    end
+    if (!chi_met) begin
+      error($sformatf(
+            "CHI %s at %.3f per cycle beside tile AMOs",
+            traffic_kind_names[kind],
+            real'(requests) / real'(cycles)
+            ));
+    end
   endtask
 
   task automatic test_chi_throughput();
-    int unsigned distinct;
-    int unsigned distinct_cycles;
-    int unsigned single;
-    int unsigned single_cycles;
     wait_init();
     for (int unsigned s = 0; s < NumSlices; s++) traffic_set_turnaround(s, 4, 4);
     traffic_warm_links();
-    traffic_stream(0, 256, 16);
-    traffic_stream(1, 128, 16);
-    traffic_stream(2, 128, 8);
-    traffic_shared_rate();
-
-    // the tile figures of top_amo_throughput with the port idle
-    amo_measure(1'b0, 16, distinct, distinct_cycles);
-    amo_measure(1'b1, 10, single, single_cycles);
-    $display(
-        "tile AMO throughput at slice 0 with the CHI port idle: distinct words %.3f per cycle, target 1 per cycle: %s; one word %.3f per cycle, target 1 per 2 cycles: %s",
-        real'(distinct) / real'(distinct_cycles), target_verdict(distinct, distinct_cycles, 1),
-        real'(single) / real'(single_cycles), target_verdict(single, single_cycles, 2));
-    if (target_verdict(distinct, distinct_cycles, 1) != "met")
-      error("tile AMO rate on distinct words");
-    if (target_verdict(single, single_cycles, 2) != "met") error("tile AMO rate on one word");
+    traffic_stream(0, 200, 16);
+    traffic_stream(1, 100, 16);
+    traffic_stream(2, 100, 8);
+    for (int unsigned kind = 0; kind < 3; kind++) traffic_shared(kind);
+    traffic_tiles_alone(1'b0);
+    traffic_tiles_alone(1'b1);
     u_model.check_drained();
   endtask
 
@@ -982,9 +1075,31 @@
   endtask
 
   // stress: a full tracker, withheld credits, a busy mesh and link deactivation
+
+  // Cycles in which slice 0's AMO unit offers an answer to the mesh that is not taken, taken
+  // from inside cmg_top because the stall shows at no port. Only the small build is probed.
+  localparam int unsigned TrafficHomeNode = Cfg.slice_node[0].y * Cfg.mesh_x + Cfg.slice_node[0].x;
+  bit traffic_stall_watch = 1'b0;
+  int unsigned traffic_amo_stalls = 0;
+  int unsigned traffic_amo_stalls_chi = 0;
+
+  if (!Large && !Reduced) begin : g_amo_stall
+    always @(posedge clk) begin
+      if (traffic_stall_watch && rst_n &&
+          g_small.u_dut.u_top.gen_node[TrafficHomeNode].gen_slice.u_slice.u_amo_unit.rsp_valid_o &&
+          !g_small.u_dut.u_top.gen_node[TrafficHomeNode].gen_slice.u_slice.u_amo_unit.rsp_ready_i) begin
+        traffic_amo_stalls++;
+        if (u_model.chi_outstanding(0) != 0) traffic_amo_stalls_chi++;
+      end
+    end
+  end
+
   task automatic traffic_full_tracker();
-    int unsigned held [$];
+    int unsigned held[$];
     int unsigned last;
+    int unsigned taken;
+    int unsigned credits;
+    longint unsigned released;
     for (int unsigned n = 0; n < TrafficEntries; n++) begin
       chi_request_t request = traffic_write(0, 40 + n, 64'(n + 1));
       request.hold_data = 1'b1;
@@ -996,41 +1111,66 @@
       if (traffic_records[0][held[i]].dbid_count == 0)
         error($sformatf("held write %0d without DBIDResp", i));
     end
-    if (traffic_records[0][last].receipt_count != 0)
+    taken   = u_model.chi_outstanding(0);
+    credits = traffic_partner_req_credits[0];
+    if (taken != TrafficEntries) error($sformatf("%0d tracker entries taken, expected 32", taken));
+    if (credits != 0)
+      error($sformatf("partner holds %0d REQ credits with a full tracker", credits));
+    if (traffic_records[0][last].request_cycle != 0 || traffic_records[0][last].receipt_count != 0)
       error("33rd request taken with a full tracker");
+
+    // the held data frees the entries
+    released = cycle;
     foreach (held[i]) traffic_release_queue[0].push_back(held[i]);
     traffic_await(0, last);
-    $display("full tracker: the 33rd request got its ReadReceipt %0d cycles after its REQ flit",
-             traffic_records[0][last].receipt_cycle - traffic_records[0][last].request_cycle);
+    traffic_wait_idle(0);
+    $display(
+        "top_chi_stress: full tracker, %0d entries taken and %0d REQ credits at the partner for 200 cycles, 33rd REQ flit %0d cycles after the data release, its ReadReceipt %0d cycles after the flit",
+        taken, credits, traffic_records[0][last].request_cycle - released,
+        traffic_records[0][last].receipt_cycle - traffic_records[0][last].request_cycle);
   endtask
 
+  // 40 requests with no TXRSP or TXDAT credit returned, so only the credits the port held
+  // can carry responses
   task automatic traffic_withheld_credits();
-    int unsigned handles [$];
+    int unsigned baseline;
     int unsigned stalled;
+    int unsigned rsp_left;
+    int unsigned dat_left;
     chi_knob_withhold_rsp[0] = 1'b1;
     chi_knob_withhold_dat[0] = 1'b1;
     wait_cycles(2);
+    baseline = traffic_partner_completed[0];
     for (int unsigned n = 0; n < 40; n++) begin
-      handles.push_back(traffic_submit(0, traffic_stream_request(0, n % 2, n, 100)));
+      void'(traffic_submit(0, traffic_stream_request(0, n % 2, n, 100)));
     end
     wait_cycles(150);
-    stalled = traffic_partner_completed[0];
+    stalled = traffic_partner_completed[0] - baseline;
     wait_cycles(150);
-    if (traffic_partner_completed[0] != stalled)
+    rsp_left = g_chi[0].u_partner.rx_credit[0];
+    dat_left = g_chi[0].u_partner.rx_credit[1];
+    if (traffic_partner_completed[0] - baseline != stalled)
       error("completions went on with the TX credits withheld");
     if (stalled >= 40) error("every request completed with the TX credits withheld");
-    $display("withheld TX credits: %0d of 40 requests completed on the credits the port held",
-             stalled);
+    if (rsp_left != 0)
+      error($sformatf("port kept %0d TXRSP credits with responses owed", rsp_left));
+    $display(
+        "top_chi_stress: withheld TX credits, %0d of 40 requests completed on the credits the port held, then none for 150 cycles, %0d TXRSP and %0d TXDAT credits left at the port",
+        stalled, rsp_left, dat_left);
     chi_knob_withhold_rsp[0] = 1'b0;
     chi_knob_withhold_dat[0] = 1'b0;
     traffic_wait_idle(0);
+    if (traffic_partner_completed[0] - baseline != 40)
+      error($sformatf("%0d of 40 requests completed", traffic_partner_completed[0] - baseline));
   endtask
 
-  // Tiles saturate the slice's response injection with AMO answers and wake-all answers, and
-  // take their own AXI responses slowly, while the port streams and the link is taken down.
+  // Tiles crowd the slice's response injection with AMO answers and wake-all answers while
+  // the port streams, and the partner's link is taken down with operations outstanding.
   task automatic traffic_busy_mesh();
     int unsigned activations;
-    int unsigned waiting[$];
+    int unsigned drops;
+    int unsigned outstanding;
+    longint unsigned dropped_at;
     for (int unsigned t = 0; t < NumTiles; t++) begin
       if (t == 5) continue;
       set_traffic(t, 0, 60);
@@ -1040,6 +1180,7 @@
       if (t == 5) continue;
       for (int unsigned w = 12; w < 14; w++) wait_launch(t, w, sync_addr(0, 700 + w), 1'b1, 64'h0);
     end
+    traffic_stall_watch = 1'b1;
     amo_active = 0;
     foreach (amo_drivers[i]) begin
       for (int unsigned w = 0; w < 6; w++) begin
@@ -1063,19 +1204,35 @@
 
     // a deactivation with operations outstanding, the partner's TX kept down
     wait_cycles(40);
-    activations = traffic_port_activations[0];
     chi_knob_deact[0] = 0;
+    for (int unsigned n = 0; n < 2000 && !g_chi[0].u_partner.link_running(); n++) @(posedge clk);
+    if (!g_chi[0].u_partner.link_running())
+      abort("slice 0 link not running after the random deactivations");
+    @(negedge clk);
+    activations = traffic_port_activations[0];
+    drops = traffic_partner_drops[0];
+    outstanding = u_model.chi_outstanding(0);
+    dropped_at = cycle;
     chi_knob_tx_hold[0] = 1'b1;
     chi_deactivate[0] = 1'b1;
     wait_cycles(300);
+    if (outstanding == 0) error("no operation outstanding at the deactivation");
+    if (traffic_partner_drops[0] == drops) error("the partner did not take its TX link down");
     if (traffic_port_activations[0] == activations) begin
       error("the port did not activate its TX link again to send what it owed");
     end
     chi_knob_tx_hold[0] = 1'b0;
     wait fork;
     traffic_wait_idle(0);
-    $display("busy mesh: %0d port activations, %0d partner deactivations",
-             traffic_port_activations[0], traffic_partner_drops[0]);
+    traffic_stall_watch = 1'b0;
+    $display(
+        "top_chi_stress: link deactivation with %0d operations outstanding, the port's TX link raised again %0d times, all completed",
+        outstanding, traffic_port_activations[0] - activations);
+    $display(
+        "top_chi_stress: slice 0 AMO unit answer not taken by the mesh in %0d cycles, %0d of them with CHI operations outstanding",
+        traffic_amo_stalls, traffic_amo_stalls_chi);
+    if (!Large && !Reduced && traffic_amo_stalls_chi == 0)
+      error("the mesh never stalled the AMO unit's answers with CHI operations outstanding");
     for (int unsigned t = 0; t < NumTiles; t++) begin
       if (t == 5) continue;
       for (int unsigned w = 12; w < 14; w++) expect_woken(t, w, "WAIT woken by a CHI write");

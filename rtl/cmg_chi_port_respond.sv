@@ -312,8 +312,21 @@ module cmg_chi_port_respond
                    error_backlog_q <= ChiEntryCountW'(Entries))
   else $error("CHI error backlog of %0d strobes overflowed", error_backlog_q);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) room == 3'b111)
-  else $error("response queue full");
+  // Each queue is as deep as the tracker, so it may fill while the link withholds
+  // credits. Only a push into a full queue or a pop from an empty one is a fault.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i && alloc_entry_i.early |-> room[0])
+  else $error("DBIDResp or ReadReceipt of entry %0d pushed into a full queue", alloc_index_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) late_push |-> room[1])
+  else $error("completion of entry %0d pushed into a full TXRSP queue", done_i.entry);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_push |-> room[2])
+  else $error("completion of entry %0d pushed into a full TXDAT queue", done_i.entry);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!early_pop || early_valid) && (!late_pop || late_queued) &&
+                   (!data_pop || data_queued))
+  else $error("response queue popped while empty");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    done_valid_i |-> !completing_q[done_i.entry])

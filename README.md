@@ -253,27 +253,33 @@ module and times the whole netlist. On release 1.0 it gave 50,433 cells and
 +294.7 ps, with the worst path from tile_clear_i into the NEXT registers.
 
 `make synth` runs with `SYNTH_ARGS=-noabc` and the flow's one-pass ABC area
-script, with 2 jobs (`SYNTH_JOBS`). Both builds were synthesized on the RTL
-of release 1.1, and every job has positive setup slack at the slow corner.
+script, with 2 jobs (`SYNTH_JOBS`). Both builds were synthesized on this
+tree's RTL, with the CHI port of every slice at its full 32 tracker entries,
+and every job has positive setup slack at the slow corner. Areas are Yosys's
+chip area of each job, RAM macros included.
 
-| module | cmg_small cells | slack | cmg_large cells | slack |
-|---|---|---|---|---|
-| top glue | 59,540 | +1,233.8 ps | 236,772 | +1,244.0 ps |
-| cmg_tile_agent | 16 x 49,990 | +208.1 ps | 64 x 50,610 | +244.9 ps |
-| cmg_noc_router | 16 x 42,480 | +962.5 ps | 64 x 42,480 | +962.5 ps |
-| cmg_range_home | 2 x 290,002 | +388.4 ps | 8 x 289,999 | +388.4 ps |
-| cmg_waiter | 2 x 142,153 | +994.0 ps | 8 x 143,170 | +977.9 ps |
-| cmg_barrier | 2 x 21,015 | +663.7 ps | 8 x 49,369 | +580.2 ps |
-| cmg_amo_unit | 2 x 15,605 | +442.9 ps | 8 x 15,613 | +442.9 ps |
-| cmg_qlock_home | 2 x 18,098 | +146.0 ps | 8 x 18,132 | +150.8 ps |
-| cmg_recovery_log | 10,385 | +964.2 ps | 26,432 | +764.5 ps |
-| cmg_csr | 11,613 | +253.4 ps | 42,205 | +260.5 ps |
-| whole build | 2,534,760 | +146.0 ps | 10,393,263 | +150.8 ps |
-| wall time | 5 min 42 s | | 9 min 53 s | |
+| module | cmg_small cells | area (um2) | slack | cmg_large cells | area (um2) | slack |
+|---|---|---|---|---|---|---|
+| top glue | 63,446 | 8,131.4 | +1,193.7 ps | 252,652 | 32,278.5 | +1,222.6 ps |
+| cmg_tile_agent | 16 x 49,990 | 6,502.5 | +208.1 ps | 64 x 50,610 | 6,563.8 | +244.9 ps |
+| cmg_noc_router | 16 x 42,480 | 6,087.9 | +962.5 ps | 64 x 42,480 | 6,087.9 | +962.5 ps |
+| cmg_range_home | 2 x 290,004 | 36,961.9 | +388.4 ps | 8 x 290,001 | 36,961.8 | +388.4 ps |
+| cmg_waiter | 2 x 142,210 | 19,167.6 | +994.0 ps | 8 x 143,184 | 19,266.8 | +977.9 ps |
+| cmg_barrier | 2 x 21,240 | 3,220.1 | +685.0 ps | 8 x 49,283 | 8,405.1 | +541.9 ps |
+| cmg_amo_unit | 2 x 17,324 | 7,128.6 | +415.4 ps | 8 x 17,318 | 7,119.0 | +415.4 ps |
+| cmg_qlock_home | 2 x 18,100 | 5,733.3 | +146.0 ps | 8 x 18,134 | 5,734.2 | +150.8 ps |
+| cmg_chi_port_top | 2 x 72,269 | 10,050.6 | +215.9 ps | 8 x 72,269 | 10,050.6 | +215.9 ps |
+| cmg_recovery_log | 10,329 | 1,499.0 | +953.8 ps | 25,767 | 3,818.0 | +744.0 ps |
+| cmg_csr | 12,694 | 1,654.2 | +389.4 ps | 46,296 | 6,012.0 | +391.1 ps |
+| whole build | 2,688,237 | 377,254.8 | +146.0 ps | 11,003,809 | 1,552,117.3 | +150.8 ps |
+| wall time | 12 min 29 s | | | 15 min 24 s | | |
 
 The worst path of both builds is in2out in cmg_qlock_home, from req_i
-to req_ready_o. Both runs shared an 8-core machine
-with a layout and test builds.
+to req_ready_o. The CHI port's worst path, the same in both builds, runs
+in2reg from chi_ans_i through the tracker's generation and entry match and
+the respond unit's data-queue push into the TXDAT queue slots (31 levels,
+1,175.1 ps after the 940 ps input budget). Both runs shared an 8-core
+machine with a layout and test builds, and no job took over 1.0 GB.
 
 Layouts by `make pnr`, read by `syn/orfs/pnr_report.py` (slack in ps). A
 unit passes with every net routed, no router DRC violation, no negative slack
@@ -336,8 +342,8 @@ the second attempt is this reduced layout. Its worst setup path runs from
 chi_ans_i into the response side's data queue (+43.0 ps at the slow corner),
 and its detailed route peaked at 14.8 GB. Its run was stopped once by the
 memory of other jobs and resumed from global route, and took about 2 hours
-40 minutes in all on a loaded machine. `make synth` has not yet timed the
-port at full size.
+40 minutes in all on a loaded machine. `make synth` times the port at its
+full size (the synthesis table above).
 
 The cmg_amo_unit row comes from `make pnr PNR_UNIT=cmg_amo_unit` with 8
 threads on this tree's RTL, which has the AMO unit's CHI changes (the
@@ -408,8 +414,16 @@ on a netlist first showed that it drove tile 15 - t where it meant tile t,
 because a netlist flattens each unpacked port array with element 0 in the
 highest bits, and the bench now follows that order.
 `make gate GATE_MODE=units` takes each unit's netlist from X through reset,
-and on the same netlists every control output of all nine units is known
-afterwards.
+and on the netlists of this tree's `make synth SYNTH_TOP=cmg_small` run every
+control output of all ten units, the CHI port's included, is known
+afterwards (1 min 49 s). The port's netlist goes through rst_ni with
+chi_rst_ni, and then a partner brings both links up and must receive a
+credit on RXREQ and RXDAT. Its control outputs are every LCRDV, FLITPEND and
+FLITV, the link and SACTIVE outputs, the AMO request valid, the error
+record's valid and the error strobe. The flit payloads, the AMO request and
+the error record are data, which the interface specification leaves
+unreset. The check sends no request, so a flop that matters only with an
+entry in use is not reached, and it does not take either reset alone.
 
 ## Known issues
 

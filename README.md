@@ -304,7 +304,7 @@ no logic cell in its 2 um halo.
 | cmg_noc_router | whole | 41,711 | 6,173.9 | +504.8 | +25.4 | +1,027.4 | +17.0 | 0 | 0 | met |
 | cmg_barrier | whole, 2 macros | 19,584 | 2,997.2 | +170.8 | +10.5 | +827.6 | +6.9 | 0 | 0 | met |
 | cmg_tile_agent | whole | 52,927 | 6,785.4 | +10.9 | +13.4 | +302.8 | +16.3 | 0 | 0 | met |
-| cmg_amo_unit | whole, 18 macros | 16,117 | 7,064.4 | +365.1 | +19.5 | +419.7 | +9.6 | 0 | 0 | met |
+| cmg_amo_unit | whole, 18 macros | 15,951 | 7,055.7 | +339.0 | +8.5 | +405.5 | +10.6 | 0 | 0 | met |
 | cmg_waiter | whole, CmgCfgReduced | 25,053 | 3,488.9 | +812.9 | +16.8 | +1,139.0 | +14.5 | 0 | 0 | met |
 | cmg_range_home | whole, CmgCfgReduced | 36,161 | 5,000.3 | +353.4 | +20.1 | +928.6 | +14.6 | 0 | 0 | met |
 | cmg_chi_port_top | whole, CmgCfgReduced (16 tracker entries) | 42,726 | 5,770.5 | +43.0 | +14.6 | +742.3 | +12.2 | 0 | 0 | met |
@@ -348,11 +348,12 @@ memory of other jobs and resumed from global route, and took about 2 hours
 40 minutes in all on a loaded machine. `make synth` times the port at its
 full size (the synthesis table above).
 
-The cmg_amo_unit row comes from `make pnr PNR_UNIT=cmg_amo_unit` with 8
-threads on this tree's RTL, which has the AMO unit's CHI changes (the
-181-bit request struct, the masked store, the Endian reversal and the CHI
-answer output). It took 18
-minutes, its detailed route 10 minutes at 10.1 GB, and its worst setup path
+The cmg_amo_unit row comes from `make pnr PNR_UNIT=cmg_amo_unit` with the
+default 3 threads on this tree's RTL, which has every CHI change of the AMO
+unit (the 181-bit request struct, the masked store, the Endian reversal, the
+CHI answer output, the CHI operation event and the ChiEccCorrected and
+ChiEccFatal log codes). It took 54 minutes on a machine shared with test
+builds, its detailed route 41 minutes at 8.3 GB, and its worst setup path
 runs from wait_room_i to req_ready_o, as in release 1.0.
 
 The rows of cmg_range_home, cmg_waiter, cmg_barrier and

@@ -39,3 +39,14 @@ $draw 402 chi_port chi_port_refused 0 1 rtl/cmg_chi_port_respond.sv rtl/cmg_chi_
 # The slice has no bench of its own, so its rows run on top_small, against the CHI replay that
 # sends tile ADDs and CHI reads to one slice's AMO unit at once.
 $draw 403 slice top_murphi_chi_gen_not_checked 1 1 rtl/cmg_slice.sv
+# M49 and M50 were pointed at other tests before their first run in make mutants. M50 survives
+# the replay above, which has at most two CHI operations open at a time. It gives the CHI port
+# the AMO unit whenever both wait, and top_chi_chi_rst, with a CHI stream beside tile AMOs on
+# slice 0, fails the slice's assertion that the two sources alternate. M49 holds the port's
+# drain after chi_rst_ni, so no REQ credit is ever given. The replay fails on it only after
+# 2,000 cycles, and top_chi_latency when its first request is not done in 400.
+# M22 to M24 moved from waiter_random to tests of the reduced waiter bench, and M36 to M39
+# from qlock_rw_random to qlock_reduced_rw_random. The same RTL lines run there, and each
+# row fails in the same way: M22, M36 and M39 on the same assertion, M37 on the same
+# forward-order check, and M23, M24 and M38 on the watchdog, which the reduced benches
+# reach in about a tenth of the cpu time (M23 12 s instead of 240 s).

@@ -846,6 +846,20 @@
       csr_read(CsrInitStatus, init);
       if (!init[1]) unzeroed_cycle = asked;
     end while (!init[1] && cycle < rise_cycle + 6000);
+
+    // the first REQ credit after the zeroing, within 100 cycles
+    for (int unsigned wait_count = 0; wait_count < 100; wait_count++) begin
+      bit all_resumed = 1'b1;
+      for (int unsigned s = 0; s < NumSlices; s++) begin
+        bit seen = 1'b0;
+        foreach (traffic_req_credit_cycles[s][i]) begin
+          if (traffic_req_credit_cycles[s][i] > unzeroed_cycle) seen = 1'b1;
+        end
+        all_resumed &= seen;
+      end
+      if (all_resumed) break;
+      @(posedge clk);
+    end
     for (int unsigned s = 0; s < NumSlices; s++) begin
       int unsigned early = 0;
       longint unsigned resumed = 0;
@@ -860,6 +874,9 @@
             $sformatf(
             "slice %0d sent %0d REQ credits between the reset and the end of the zeroing", s, early
             ));
+      end
+      if (resumed == 0) begin
+        error($sformatf("slice %0d sent no REQ credit within 100 cycles of the zeroing's end", s));
       end
       first_flit = 1'b0;
       foreach (traffic_req_flit_cycles[s][i])

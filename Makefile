@@ -151,6 +151,8 @@ formal:
 # The copies build with the flags of the test builds, so that the compiler cache that
 # the test builds filled serves every file a fault leaves alone. Coverage slows the
 # waiter bench's runs by about a third, less than the compiles that this saves there.
+# Three or more rows on one unit testbench share a copy with their faults as runtime
+# switches, and rows on top_small each take a plain copy (see dv/mutants/run.sh).
 mutants:
 	bash dv/mutants/run.sh
 

@@ -37,9 +37,18 @@
     status = result.aborted || result.data.size() == 0 ? 7'(StIdle) : result.data[0][6:0];
   endtask
 
+  // The master keeps a launch presented during the tile reset and sends it after the reset,
+  // so a window that the thread took as cut can still wait for or hold its lock.
   task automatic rw_after_reset(int unsigned t);
     while (!tile_rst_n[t]) @(posedge clk);
     wait_cycles(4);
+    for (int unsigned w = 0; w < 4; w++) begin
+      logic [6:0] status;
+      do begin
+        rw_read_status(t, w, 1'b1, status);
+      end while (status[3:0] == StPending);
+      if (status[3:0] == StOk && status[5]) lock_release(t, w);
+    end
   endtask
 
   // one tile holds at most one lock at a time, so that no two tiles wait for each other

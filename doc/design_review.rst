@@ -270,8 +270,7 @@ Architecture
      - The alias is bits [18:17], above the slice field, and the system map
        routes on [16:14] only. Alias 3 and another slice's address are
        refused with NDERR and touch nothing.
-     - top_chi_opcodes, top_chi_opcodes_large (in the suite, not yet
-       passing, see the known issues)
+     - top_chi_opcodes, top_chi_opcodes_large
    * - C2
      - Byte-swapping only the operand of a big-endian atomic in the port
        corrupts the word: memory bytes 00 00 00 FF plus operand bytes 00 00
@@ -282,7 +281,7 @@ Architecture
        the old value and the operand within the size for ADD and the four
        min and max operations, and the new value before encode.
      - amo_chi_mixed and amo_reduced_chi_mixed against the AMO bench's byte
-       model, and top_chi_big_endian (in the suite, not yet passing)
+       model, and top_chi_big_endian
    * - C3
      - With the port on rst_ni, a subsystem reset drops RXLINKACTIVEACK
        while the partner still requests, zeroes credit counts the partner
@@ -298,7 +297,7 @@ Architecture
        and the chi_link proof for the link layer alone, chi_port_rst and
        chi_port_chi_rst on the port's bench, and top_chi_rst,
        top_chi_chi_rst and the replays top_murphi_chi_gen_not_checked and
-       top_murphi_chi_no_drain_wait (the first two not yet passing)
+       top_murphi_chi_no_drain_wait
    * - C4
      - Sixteen tracker entries hold about 0.67 operations per cycle at a
        partner turnaround of 4 cycles, and sixteen REQ credits break the
@@ -306,7 +305,9 @@ Architecture
      - medium
      - 32 entries, and at most 15 REQ credits outstanding.
      - The chi_link proof and its concurrent assertions for the credit
-       limit, chi_port_throughput, and top_chi_throughput (not yet passing)
+       limit, chi_port_throughput, and top_chi_throughput (1.000, 0.524 and
+       0.500 operations per cycle at a turnaround of 4 cycles, with the
+       credit-count assertion on)
    * - C5
      - Combining DBIDResp and Comp as CompDBIDResp would let a requester see
        a write complete before its data reaches the AMO unit, so a tile
@@ -316,15 +317,14 @@ Architecture
        run at one per two cycles.
      - make model (the planted fault COMP_WITH_DBID, which must fail),
        top_murphi_chi_comp_with_dbid, chi_port_throughput, and
-       top_chi_throughput (not yet passing)
+       top_chi_throughput
    * - C6
      - WriteNoSnpFull always carries a whole 64-byte line in two data
        flits, so it cannot be a one-word write.
      - low
      - It is refused with NDERR, and every data flit of a refused request
        is still accepted and dropped.
-     - chi_port_refused on the port's bench, and top_chi_full_writes (not
-       yet passing)
+     - chi_port_refused on the port's bench, and top_chi_full_writes
 
 Later changes
 =============

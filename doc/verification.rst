@@ -1563,7 +1563,7 @@ tests).
        row C2), amo_chi_mixed and amo_reduced_chi_mixed (CHI answers leaving
        on their own output while mesh answers are stalled) and amo_chi_ecc,
        against a byte-level model of the CHI operations in the bench.
-   * - chi_model (26 tests)
+   * - chi_model (34 tests)
      - the reference model's CHI operations (``dv/model/cmg_ref_chi.svh``)
        driven by hand-written flit sequences whose expected values come from
        the specification: every opcode, every refusal, poison, both endians,
@@ -1670,10 +1670,10 @@ The traffic tests drive both resets, the rates and the latencies at the pins.
    * - top_chi_random_807, top_chi_random_808, top_chi_random_large
      - Random CHI traffic on every slice mixed with tile AMOs and WAITs on the same words.
 
-Five of the six replays pass. The directed and traffic tests, the replay
-top_murphi_chi_credit_busy_entry and the CHI tests on the large build have
-not passed yet and are listed in the known issues with the reason of their
-first failure.
+Every CHI test passes on its build. top_chi_throughput prints each rate
+beside the tile AMOs' and fails on a rate below the target. top_chi_stress
+reads the AMO unit's answer handshake inside the slice to show the stall
+by the mesh, because no port shows it.
 
 Status
 ======

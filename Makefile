@@ -188,7 +188,7 @@ gate:
 # cells, because the launch path passes straight through its window unit.
 PNR_UNITS = cmg_csr cmg_recovery_log cmg_noc_ni cmg_noc_ni_slice cmg_noc_router \
             cmg_tile_agent \
-            cmg_slice_dispatch cmg_slice_events cmg_slice_local cmg_slice_merge \
+            cmg_slice_dispatch cmg_slice_events cmg_slice_local cmg_slice_merge cmg_slice_amo_arb \
             cmg_slice_errors cmg_amo_unit cmg_qlock_home cmg_barrier cmg_waiter cmg_range_home \
             cmg_chi_port_top
 PNR_UNIT ?= $(PNR_UNITS)

@@ -52,6 +52,7 @@ rtl/cmg_qlock_decide.sv
 rtl/cmg_qlock_home.sv
 rtl/cmg_slice_dispatch.sv
 rtl/cmg_slice_events.sv
+rtl/cmg_slice_amo_arb.sv
 rtl/cmg_slice.sv
 rtl/cmg_csr.sv
 rtl/cmg_recovery_log.sv

@@ -63,7 +63,6 @@ module cmg_slice #(
   localparam int unsigned NumEventSources = NumUnits + 1;
   localparam int unsigned NumRspSources = 6;
   localparam int unsigned NumErrSources = 4;
-  localparam int unsigned ChiCountW = cmg_chi_pkg::ChiEntryCountW;
   localparam int unsigned ErrDepth = 4;
 
   // dispatch by message type
@@ -176,12 +175,8 @@ module cmg_slice #(
   logic                                          unit_valid;
   logic                                          unit_ready;
   cmg_amo_pkg::cmg_amo_in_t                      unit_in;
-  logic                                          pick_chi;
-  logic                                          prefer_chi_q;
   logic                                          chi_ans_valid;
   cmg_amo_pkg::cmg_amo_chi_ans_t                 chi_ans;
-  logic                                          chi_taken;
-  logic                          [ChiCountW-1:0] chi_count_q;
   logic                                          chi_amo_idle;
   logic                                          chi_log_valid;
   cmg_chi_pkg::cmg_chi_log_t                     chi_log;
@@ -203,33 +198,22 @@ module cmg_slice #(
     mesh_amo.compare = amo_payload.compare;
   end
 
-  // round robin between the mesh and the CHI port, the loser first next time
-  assign pick_chi = chi_amo_valid && (!amo_valid || prefer_chi_q);
-  assign unit_valid = amo_valid || chi_amo_valid;
-  assign unit_in = pick_chi ? cmg_amo_pkg::cmg_amo_in_t'(chi_amo) : mesh_amo;
-  assign amo_ready = unit_ready && !pick_chi;
-  assign chi_amo_ready = unit_ready && pick_chi;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prefer_chi_q <= 1'b0;
-    end else if (amo_valid && chi_amo_valid && unit_ready) begin
-      prefer_chi_q <= !pick_chi;
-    end
-  end
-
-  // CHI operations inside the AMO unit, so the port knows when none from before chi_rst_ni is left
-  assign chi_taken = chi_amo_valid && chi_amo_ready;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chi_count_q <= '0;
-    end else begin
-      chi_count_q <= chi_count_q + ChiCountW'(chi_taken) - ChiCountW'(chi_ans_valid);
-    end
-  end
-
-  assign chi_amo_idle = chi_count_q == '0;
+  // mesh and CHI port into the AMO unit
+  cmg_slice_amo_arb u_amo_arb (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .mesh_valid_i   (amo_valid),
+      .mesh_ready_o   (amo_ready),
+      .mesh_i         (mesh_amo),
+      .chi_valid_i    (chi_amo_valid),
+      .chi_ready_o    (chi_amo_ready),
+      .chi_i          (chi_amo),
+      .unit_valid_o   (unit_valid),
+      .unit_ready_i   (unit_ready),
+      .unit_o         (unit_in),
+      .chi_ans_valid_i(chi_ans_valid),
+      .chi_idle_o     (chi_amo_idle)
+  );
 
   cmg_amo_unit #(
       .Cfg       (Cfg),
@@ -423,20 +407,6 @@ module cmg_slice #(
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done_o |-> !qlock_ready)
   else $error("queue-lock request taken before the sweep ended");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) chi_ans_valid |-> chi_count_q != '0 ||
-                   chi_taken)
-  else $error("CHI answer with no CHI operation in the AMO unit");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) chi_count_q != '1)
-  else $error("CHI operation count overflowed");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   amo_valid && chi_amo_valid && unit_ready |=> !(amo_valid && chi_amo_valid &&
-                   $past(
-      pick_chi
-  ) == pick_chi))
-  else $error("AMO input granted the same source twice while both waited");
 `endif
 
 endmodule

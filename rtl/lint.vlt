@@ -9,6 +9,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cmg_pkg.sv"
 // assertions disable on the reset and the register block drives PREADY from it,
 // which Verilator counts as synchronous uses
 lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni'*"
+lint_off -rule SYNCASYNCNET -file "*rtl/cmg_top.sv" -match "*'*chi_rst_n'*"
 
 // the register block ignores PPROT
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cmg_csr.sv" -match "*'apb_req_i'*"

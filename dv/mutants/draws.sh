@@ -50,3 +50,6 @@ $draw 403 slice top_murphi_chi_gen_not_checked 1 1 rtl/cmg_slice.sv
 # row fails in the same way: M22, M36 and M39 on the same assertion, M37 on the same
 # forward-order check, and M23, M24 and M38 on the watchdog, which the reduced benches
 # reach in about a tenth of the cpu time (M23 12 s instead of 240 s).
+# The slice's AMO input arbiter and CHI operation count later moved out of cmg_slice into
+# cmg_slice_amo_arb, a module of its own that is laid out, so M49 and M50 follow their lines
+# there with the module's port names.

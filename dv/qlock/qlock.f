@@ -39,6 +39,7 @@ rtl/cmg_slice_local.sv
 rtl/cmg_slice_merge.sv
 rtl/cmg_slice_dispatch.sv
 rtl/cmg_slice_events.sv
+rtl/cmg_slice_amo_arb.sv
 rtl/cmg_slice.sv
 dv/qlock/tb_qlock.sv
 dv/formal/qlock/cmg_qlock_home_props.sv

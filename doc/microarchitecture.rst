@@ -92,9 +92,8 @@ meets no send, forward or response in that cycle.
 Home slice
 ----------
 
-Most of the slice's logic sits in the modules below, each of which is laid
-out on its own. ``cmg_slice`` itself holds only the logic that joins the CHI
-port to the AMO unit (see CHI completer port).
+The slice's logic sits in the modules below, each of which is laid out on
+its own, so ``cmg_slice`` holds only instances and wiring.
 
 ==================  ====================================================
 module              job
@@ -104,6 +103,7 @@ cmg_slice_local     PURGE_DONE once every unit has passed the PURGE
 cmg_slice_merge     round-robin merge of the unit answers onto the NI
 cmg_slice_events    OR of the unit events, registered for ``cmg_csr``
 cmg_slice_errors    error records of the units, queued for the log
+cmg_slice_amo_arb   AMO unit input shared by the mesh and the CHI port
 ==================  ====================================================
 
 ``cmg_slice_dispatch`` pushes a request into the queue of the unit that
@@ -1426,9 +1426,10 @@ cmg_chi_link      link layer of RXREQ, RXDAT, TXRSP and TXDAT: input and
 cmg_chi_port      request decode, tracker with a data slot per entry, issue
                   in request order, answer intake, response and data flit
                   build, errors, the two resets
-cmg_slice         round-robin choice between the mesh's AMO queue and the
-                  port's issue register at the AMO unit's input, the count of
-                  CHI operations in the AMO unit, the ChiRefused records
+cmg_slice_amo_arb round-robin choice between the mesh's AMO queue and the
+                  port's issue register at the AMO unit's input, and the count
+                  of CHI operations in the AMO unit
+cmg_slice         the ChiRefused records into the slice's error funnel
 ================  ============================================================
 
 ``cmg_top`` passes the chi_rst_ni of each slice through a ``cmg_rst_sync`` of

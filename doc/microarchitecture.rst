@@ -1415,22 +1415,22 @@ answers of CHI operations to the port on an output of their own. What the
 port does at its pins is defined in the Camiguin-SYNC interface
 specification, section CHI far-atomic completer port.
 
-================  ============================================================
-module            job
-================  ============================================================
-cmg_chi_port_top  the link and the port, and the register of the port's error
-                  record
-cmg_chi_link      link layer of RXREQ, RXDAT, TXRSP and TXDAT: input and
-                  output flit registers, L-credit counters, activation and
-                  deactivation, link flits, FLITPEND and TXSACTIVE
-cmg_chi_port      request decode, tracker with a data slot per entry, issue
-                  in request order, answer intake, response and data flit
-                  build, errors, the two resets
-cmg_slice_amo_arb round-robin choice between the mesh's AMO queue and the
-                  port's issue register at the AMO unit's input, and the count
-                  of CHI operations in the AMO unit
-cmg_slice         the ChiRefused records into the slice's error funnel
-================  ============================================================
+=================  ============================================================
+module             job
+=================  ============================================================
+cmg_chi_port_top   the link and the port, and the register of the port's error
+                   record
+cmg_chi_link       link layer of RXREQ, RXDAT, TXRSP and TXDAT: input and
+                   output flit registers, L-credit counters, activation and
+                   deactivation, link flits, FLITPEND and TXSACTIVE
+cmg_chi_port       request decode, tracker with a data slot per entry, issue
+                   in request order, answer intake, response and data flit
+                   build, errors, the two resets
+cmg_slice_amo_arb  round-robin choice between the mesh's AMO queue and the
+                   port's issue register at the AMO unit's input, and the count
+                   of CHI operations in the AMO unit
+cmg_slice          the ChiRefused records into the slice's error funnel
+=================  ============================================================
 
 ``cmg_top`` passes the chi_rst_ni of each slice through a ``cmg_rst_sync`` of
 ``Cfg.reset_sync_stages`` stages (2 in every preset), whose output resets

@@ -197,6 +197,7 @@ PNR_MODULE_cmg_noc_ni_slice = cmg_noc_ni
 PNR_PARAMS_cmg_noc_ni_slice = HasSlice=1
 PNR_UTILIZATION_cmg_noc_ni = 12
 PNR_UTILIZATION_cmg_slice_events = 30
+PNR_UTILIZATION_cmg_slice_amo_arb = 20
 PNR_PARAMS_cmg_waiter = Cfg=cmg_pkg::CmgCfgReduced
 PNR_PARAMS_cmg_range_home = Cfg=cmg_pkg::CmgCfgReduced
 PNR_PARAMS_cmg_chi_port_top = Cfg=cmg_pkg::CmgCfgReduced

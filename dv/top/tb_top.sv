@@ -899,65 +899,176 @@ module tb_top #(
   `include "tests/top_chi_traffic.svh"
   `include "tests/top_murphi_chi.svh"
 
-  task automatic group_test(string name);
-    if (chi_known(name)) begin
-      chi_test(name);
-      return;
-    end
-    if (chi_traffic_known(name)) begin
-      chi_traffic_test(name);
-      return;
-    end
-    if (murphi_chi_known(name)) begin
-      murphi_chi_test(name);
-      return;
-    end
+  // Each group of tests runs in a process of its own, started once reset and the CHI links
+  // are up. Verilator inlines every task that a process calls into one C++ function, and
+  // gcc's time for that function grows faster than its size, so one process for all tests
+  // took most of the build.
+  localparam int unsigned GroupBasic = 1;
+  localparam int unsigned GroupChi = 2;
+  localparam int unsigned GroupChiTraffic = 3;
+  localparam int unsigned GroupMurphiChi = 4;
+  localparam int unsigned GroupRange = 5;
+  localparam int unsigned GroupAmo = 6;
+  localparam int unsigned GroupMixed = 7;
+  localparam int unsigned GroupProbe = 8;
+  localparam int unsigned GroupMurphi = 9;
+  localparam int unsigned GroupRwDirected = 10;
+  localparam int unsigned GroupRwLatency = 11;
+  localparam int unsigned GroupRwRandom = 12;
+  localparam int unsigned GroupMurphiRw = 13;
+
+  int unsigned test_group = 0;
+  bit test_over = 1'b0;
+
+  function automatic bit basic_known(string name);
+    case (name)
+`ifdef TOP_QLOCK
+"top_acquire_latency", "top_handoff_latency", "top_release_races_forward",
+          "top_next_reuse_after_rel", "top_nack_full_set", "top_random_locks",
+          "top_fairness_small", "top_fairness_large", "top_gated_waiters",
+          "top_rst_mid_traffic", "top_random_init", "top_csr_access", "top_tile_reset_holding",
+          "top_tile_reset_queued", "top_gate_entry_race", "top_interrupt_while_gated",
+          "top_axi_other_transfer_open", "top_random_locks_reduced":
+      return 1'b1;
+`endif
+      "top_read_race": return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // the first group that claims the name, 0 for none
+  function automatic int unsigned group_of_test(string name);
+    if (basic_known(name)) return GroupBasic;
+    if (chi_known(name)) return GroupChi;
+    if (chi_traffic_known(name)) return GroupChiTraffic;
+    if (murphi_chi_known(name)) return GroupMurphiChi;
 `ifdef TOP_RANGE
-    if (range_known(name)) begin
-      range_test(name);
-      return;
-    end
+    if (range_known(name)) return GroupRange;
 `endif
 `ifdef TOP_AMO
-    if (amo_known(name)) begin
-      amo_test(name);
-      return;
-    end
+    if (amo_known(name)) return GroupAmo;
 `endif
 `ifdef TOP_MIXED
-    if (mixed_known(name)) begin
-      mixed_test(name);
-      return;
-    end
+    if (mixed_known(name)) return GroupMixed;
 `endif
 `ifdef TOP_QLOCK
-    if (probe_known(name)) begin
-      probe_test(name);
-      return;
-    end
-    if (murphi_known(name)) begin
-      murphi_test(name);
-      return;
-    end
-    if (rw_directed_known(name)) begin
-      rw_directed_test(name);
-      return;
-    end
-    if (rw_latency_known(name)) begin
-      rw_latency_test(name);
-      return;
-    end
-    if (rw_random_known(name)) begin
-      rw_random_test(name);
-      return;
-    end
-    if (murphi_rw_known(name)) begin
-      murphi_rw_test(name);
-      return;
-    end
+    if (probe_known(name)) return GroupProbe;
+    if (murphi_known(name)) return GroupMurphi;
+    if (rw_directed_known(name)) return GroupRwDirected;
+    if (rw_latency_known(name)) return GroupRwLatency;
+    if (rw_random_known(name)) return GroupRwRandom;
+    if (murphi_rw_known(name)) return GroupMurphiRw;
 `endif
-    abort("unknown test");
-  endtask
+    return 0;
+  endfunction
+
+  initial begin
+    wait (test_group == GroupBasic);
+    case (test_name)
+`ifdef TOP_QLOCK
+"top_acquire_latency": test_acquire_latency();
+      "top_handoff_latency": test_handoff_latency();
+      "top_release_races_forward": test_release_races_forward();
+      "top_next_reuse_after_rel": test_next_reuse_after_rel();
+      "top_nack_full_set": test_nack_full_set();
+      "top_random_locks": test_random_locks();
+      "top_fairness_small", "top_fairness_large": test_fairness();
+      "top_gated_waiters": test_gated_waiters();
+      "top_rst_mid_traffic": test_rst_mid_traffic();
+      "top_random_init": test_random_init();
+      "top_csr_access": test_csr_access();
+      "top_tile_reset_holding": test_tile_reset_holding();
+      "top_tile_reset_queued": test_tile_reset_queued();
+      "top_gate_entry_race": test_gate_entry_race();
+      "top_interrupt_while_gated": test_interrupt_while_gated();
+      "top_axi_other_transfer_open": test_axi_other_transfer_open();
+      "top_random_locks_reduced": test_random_locks_reduced();
+`endif
+      "top_read_race": test_read_race();
+      default: ;
+    endcase
+    test_over = 1'b1;
+  end
+
+  initial begin
+    wait (test_group == GroupChi);
+    chi_test(test_name);
+    test_over = 1'b1;
+  end
+
+  initial begin
+    wait (test_group == GroupChiTraffic);
+    chi_traffic_test(test_name);
+    test_over = 1'b1;
+  end
+
+  initial begin
+    wait (test_group == GroupMurphiChi);
+    murphi_chi_test(test_name);
+    test_over = 1'b1;
+  end
+
+`ifdef TOP_RANGE
+  initial begin
+    wait (test_group == GroupRange);
+    range_test(test_name);
+    test_over = 1'b1;
+  end
+`endif
+
+`ifdef TOP_AMO
+  initial begin
+    wait (test_group == GroupAmo);
+    amo_test(test_name);
+    test_over = 1'b1;
+  end
+`endif
+
+`ifdef TOP_MIXED
+  initial begin
+    wait (test_group == GroupMixed);
+    mixed_test(test_name);
+    test_over = 1'b1;
+  end
+`endif
+
+`ifdef TOP_QLOCK
+  initial begin
+    wait (test_group == GroupProbe);
+    probe_test(test_name);
+    test_over = 1'b1;
+  end
+
+  initial begin
+    wait (test_group == GroupMurphi);
+    murphi_test(test_name);
+    test_over = 1'b1;
+  end
+
+  initial begin
+    wait (test_group == GroupRwDirected);
+    rw_directed_test(test_name);
+    test_over = 1'b1;
+  end
+
+  initial begin
+    wait (test_group == GroupRwLatency);
+    rw_latency_test(test_name);
+    test_over = 1'b1;
+  end
+
+  initial begin
+    wait (test_group == GroupRwRandom);
+    rw_random_test(test_name);
+    test_over = 1'b1;
+  end
+
+  initial begin
+    wait (test_group == GroupMurphiRw);
+    murphi_rw_test(test_name);
+    test_over = 1'b1;
+  end
+`endif
 
   // watchdog and error limit, kept out of the test process so that its wait fork only
   // waits for the test's own threads
@@ -1000,29 +1111,9 @@ module tb_top #(
     for (int unsigned s = 0; s < NumSlices; s++) u_model.chi_set_node(s, 11'h020 + s);
     for (int unsigned s = 0; s < NumSlices; s++) chi_link_up(s);
 
-    case (test_name)
-`ifdef TOP_QLOCK
-"top_acquire_latency": test_acquire_latency();
-      "top_handoff_latency": test_handoff_latency();
-      "top_release_races_forward": test_release_races_forward();
-      "top_next_reuse_after_rel": test_next_reuse_after_rel();
-      "top_nack_full_set": test_nack_full_set();
-      "top_random_locks": test_random_locks();
-      "top_fairness_small", "top_fairness_large": test_fairness();
-      "top_gated_waiters": test_gated_waiters();
-      "top_rst_mid_traffic": test_rst_mid_traffic();
-      "top_random_init": test_random_init();
-      "top_csr_access": test_csr_access();
-      "top_tile_reset_holding": test_tile_reset_holding();
-      "top_tile_reset_queued": test_tile_reset_queued();
-      "top_gate_entry_race": test_gate_entry_race();
-      "top_interrupt_while_gated": test_interrupt_while_gated();
-      "top_axi_other_transfer_open": test_axi_other_transfer_open();
-      "top_random_locks_reduced": test_random_locks_reduced();
-`endif
-      "top_read_race": test_read_race();
-      default: group_test(test_name);
-    endcase
+    test_group = group_of_test(test_name);
+    if (test_group == 0) abort("unknown test");
+    wait (test_over);
     repeat (20) @(posedge clk);
     chi_final_check();
     finish();

@@ -20,8 +20,8 @@ run_one() {
     return
   fi
   local coverage=()
-  if [ "${COVERAGE:-0}" = 1 ]; then
-    rm -f "$build/coverage/$name.dat"
+  rm -f "$build/coverage/$name.dat"
+  if [ "${COVERAGE:-0}" = 1 ] && grep -qs '^VM_COVERAGE = 1' "$build/$bin"/V*_classes.mk; then
     coverage=("+verilator+coverage+file+$build/coverage/$name.dat")
   fi
   local TIMEFORMAT='%0R %0U %0S' rc seconds user system

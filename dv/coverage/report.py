@@ -28,15 +28,29 @@ def known_issues():
     return known
 
 
-def test_names():
-    names = []
+def tests():
+    found = []
     for path in test_lists:
         with open(path) as lst:
             for line in lst:
                 fields = line.split("#", 1)[0].split()
                 if fields:
-                    names.append(fields[0])
-    return names
+                    found.append((fields[0], fields[1] if len(fields) > 1 else ""))
+    return found
+
+
+def built_with_coverage(name):
+    """False only when the build's makefile says it has no coverage."""
+    folder = os.path.join(build, name)
+    if not name or not os.path.isdir(folder):
+        return True
+    for entry in os.listdir(folder):
+        if entry.endswith("_classes.mk"):
+            with open(os.path.join(folder, entry)) as mk:
+                for line in mk:
+                    if line.split() == ["VM_COVERAGE", "=", "0"]:
+                        return False
+    return True
 
 
 def exclusions():
@@ -71,16 +85,26 @@ def span_lines(span, line):
 
 known = known_issues()
 
-# one coverage file per test, written by run_suite.sh
+# one coverage file per test, written by run_suite.sh, except on builds without coverage
 inputs = []
-for name in test_names():
+skipped = {}
+coverage_builds = {}
+for name, bin_name in tests():
+    if bin_name not in coverage_builds:
+        coverage_builds[bin_name] = built_with_coverage(bin_name)
     path = os.path.join(build, "coverage", name + ".dat")
-    if os.path.isfile(path):
+    if not coverage_builds[bin_name]:
+        skipped[bin_name] = skipped.get(bin_name, 0) + 1
+        if os.path.isfile(path):
+            problems.append(f"coverage file {path} from {bin_name}, a build without coverage")
+    elif os.path.isfile(path):
         inputs.append(path)
     elif name in known:
         print(f"no coverage from {name}, a known issue that stops with $fatal")
     else:
         problems.append(f"missing coverage file {path}")
+for bin_name, count in sorted(skipped.items()):
+    print(f"no coverage file read from {bin_name}, built without coverage ({count} tests)")
 if not inputs:
     problems.append("no coverage files")
     print("\n".join(problems))

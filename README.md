@@ -207,6 +207,9 @@ limits are the interface specification's.
 | RTL line and branch coverage | 90% and 90% | 99.3% of lines (3,729 of 3,754 line points) and 98.9% of branches (1,398 of 1,413) over the whole suite with no exclusion, and all 347 cover points hit | make coverage |
 | CHI, RXREQ flit to DBIDResp or ReadReceipt, zero load | at most 3 cycles | 3 cycles for every atomic, WriteNoSnpPtl and ordered ReadNoSnp on every slice of both builds | top_chi_latency, top_chi_latency_large |
 | CHI, data flit (or ReadNoSnp request) to CompData or Comp, zero load | at most 12 cycles | 8 cycles for every atomic, WriteNoSnpPtl and ReadNoSnp, 4 for CleanShared, on every slice of both builds | top_chi_latency, top_chi_latency_large |
+| CHI throughput at one port, partner turnaround 4 cycles, credit-count assertion on | 1 per cycle per slice on distinct words for requests that return data, 1 per 2 cycles for writes and AtomicStore, 1 per 2 cycles on one word | 199 in 199 cycles (1.000), 99 in 189 (0.524) and 99 in 198 (0.500), with both slices' ports driven | top_chi_throughput |
+| CHI and tile AMOs driving one slice together | each source at least half of each rate | tile AMOs and CHI 0.499 and 0.499 per cycle with CHI requests that return data, 0.499 and 0.499 with CHI writes, 0.250 and 0.249 on one word, over a 503-cycle window on slice 0 | top_chi_throughput |
+| tile AMOs with the CHI port idle | the AMO row above | 1.000 per cycle on distinct words and 0.501 on one word | top_chi_throughput |
 | planted faults | 30 drawn across the units, then rows drawn from the lines each feature changed, survivors proved or at most two waived | 47 rows: 41 killed, 3 proved equivalent (M18 and M12 by eqy, M07 by a SymbiYosys miter from reset), 1 waived (M29), and M49 and M50 of the slice not run because the unit is not enabled in make mutants. Rows M31 to M39 were drawn from the lines changed for shared and exclusive locks, M40 to M42 from the CHI link layer and M43 to M46 from the CHI port, M47 and M48 from the AMO unit's CHI log codes and the port's error backlog, all killed, and M49 and M50 from the slice's CHI arbiter and count. M14 to M16 left the table with their lines | make mutants, dv/csr/m18_eqy.sh, dv/formal/mutants/m07_equiv.sh, dv/formal/mutants/m12_eqy.sh |
 | CI run, `.ci/run` on a clean clone with an empty HOME | at most 6,000 s (100 minutes) of CPU, so that a 2-core machine at half the speed ends inside the 120-minute limit | not met. On this tree, 3,209 s (53 minutes) wall and 9,603 s (160 minutes) of CPU on 8 cores, on an otherwise idle machine: builds 5,074 s (top_large 2,277 s, top_small 1,031 s), tests 1,393 s, mutants 1,632 s, formal 733 s, elab 435 s, lint 332 s. That run had 402 passed and 1 failed (top_rw_random_reduced, listed as a known issue after it) and its coverage step stopped on the same test's missing coverage file; 17 proofs passed, coverage was 99.3% of lines and 99.0% of branches, and 41 mutants were killed with the others proved or waived. Before the CHI port was in the builds the same suite took 6,498 s on one machine and 14,204 s (2,604 s wall) on another of the same kind, so CPU time varies by machine by up to two times | .ci/run |
 
@@ -253,27 +256,33 @@ module and times the whole netlist. On release 1.0 it gave 50,433 cells and
 +294.7 ps, with the worst path from tile_clear_i into the NEXT registers.
 
 `make synth` runs with `SYNTH_ARGS=-noabc` and the flow's one-pass ABC area
-script, with 2 jobs (`SYNTH_JOBS`). Both builds were synthesized on the RTL
-of release 1.1, and every job has positive setup slack at the slow corner.
+script, with 2 jobs (`SYNTH_JOBS`). Both builds were synthesized on this
+tree's RTL, with the CHI port of every slice at its full 32 tracker entries,
+and every job has positive setup slack at the slow corner. Areas are Yosys's
+chip area of each job, RAM macros included.
 
-| module | cmg_small cells | slack | cmg_large cells | slack |
-|---|---|---|---|---|
-| top glue | 59,540 | +1,233.8 ps | 236,772 | +1,244.0 ps |
-| cmg_tile_agent | 16 x 49,990 | +208.1 ps | 64 x 50,610 | +244.9 ps |
-| cmg_noc_router | 16 x 42,480 | +962.5 ps | 64 x 42,480 | +962.5 ps |
-| cmg_range_home | 2 x 290,002 | +388.4 ps | 8 x 289,999 | +388.4 ps |
-| cmg_waiter | 2 x 142,153 | +994.0 ps | 8 x 143,170 | +977.9 ps |
-| cmg_barrier | 2 x 21,015 | +663.7 ps | 8 x 49,369 | +580.2 ps |
-| cmg_amo_unit | 2 x 15,605 | +442.9 ps | 8 x 15,613 | +442.9 ps |
-| cmg_qlock_home | 2 x 18,098 | +146.0 ps | 8 x 18,132 | +150.8 ps |
-| cmg_recovery_log | 10,385 | +964.2 ps | 26,432 | +764.5 ps |
-| cmg_csr | 11,613 | +253.4 ps | 42,205 | +260.5 ps |
-| whole build | 2,534,760 | +146.0 ps | 10,393,263 | +150.8 ps |
-| wall time | 5 min 42 s | | 9 min 53 s | |
+| module | cmg_small cells | area (um2) | slack | cmg_large cells | area (um2) | slack |
+|---|---|---|---|---|---|---|
+| top glue | 63,446 | 8,131.4 | +1,193.7 ps | 252,652 | 32,278.5 | +1,222.6 ps |
+| cmg_tile_agent | 16 x 49,990 | 6,502.5 | +208.1 ps | 64 x 50,610 | 6,563.8 | +244.9 ps |
+| cmg_noc_router | 16 x 42,480 | 6,087.9 | +962.5 ps | 64 x 42,480 | 6,087.9 | +962.5 ps |
+| cmg_range_home | 2 x 290,004 | 36,961.9 | +388.4 ps | 8 x 290,001 | 36,961.8 | +388.4 ps |
+| cmg_waiter | 2 x 142,210 | 19,167.6 | +994.0 ps | 8 x 143,184 | 19,266.8 | +977.9 ps |
+| cmg_barrier | 2 x 21,240 | 3,220.1 | +685.0 ps | 8 x 49,283 | 8,405.1 | +541.9 ps |
+| cmg_amo_unit | 2 x 17,324 | 7,128.6 | +415.4 ps | 8 x 17,318 | 7,119.0 | +415.4 ps |
+| cmg_qlock_home | 2 x 18,100 | 5,733.3 | +146.0 ps | 8 x 18,134 | 5,734.2 | +150.8 ps |
+| cmg_chi_port_top | 2 x 72,269 | 10,050.6 | +215.9 ps | 8 x 72,269 | 10,050.6 | +215.9 ps |
+| cmg_recovery_log | 10,329 | 1,499.0 | +953.8 ps | 25,767 | 3,818.0 | +744.0 ps |
+| cmg_csr | 12,694 | 1,654.2 | +389.4 ps | 46,296 | 6,012.0 | +391.1 ps |
+| whole build | 2,688,237 | 377,254.8 | +146.0 ps | 11,003,809 | 1,552,117.3 | +150.8 ps |
+| wall time | 12 min 29 s | | | 15 min 24 s | | |
 
 The worst path of both builds is in2out in cmg_qlock_home, from req_i
-to req_ready_o. Both runs shared an 8-core machine
-with a layout and test builds.
+to req_ready_o. The CHI port's worst path, the same in both builds, runs
+in2reg from chi_ans_i through the tracker's generation and entry match and
+the respond unit's data-queue push into the TXDAT queue slots (31 levels,
+1,175.1 ps after the 940 ps input budget). Both runs shared an 8-core
+machine with a layout and test builds, and no job took over 1.0 GB.
 
 Layouts by `make pnr`, read by `syn/orfs/pnr_report.py` (slack in ps). A
 unit passes with every net routed, no router DRC violation, no negative slack
@@ -295,7 +304,7 @@ no logic cell in its 2 um halo.
 | cmg_noc_router | whole | 41,711 | 6,173.9 | +504.8 | +25.4 | +1,027.4 | +17.0 | 0 | 0 | met |
 | cmg_barrier | whole, 2 macros | 19,584 | 2,997.2 | +170.8 | +10.5 | +827.6 | +6.9 | 0 | 0 | met |
 | cmg_tile_agent | whole | 52,927 | 6,785.4 | +10.9 | +13.4 | +302.8 | +16.3 | 0 | 0 | met |
-| cmg_amo_unit | whole, 18 macros | 16,117 | 7,064.4 | +365.1 | +19.5 | +419.7 | +9.6 | 0 | 0 | met |
+| cmg_amo_unit | whole, 18 macros | 15,951 | 7,055.7 | +339.0 | +8.5 | +405.5 | +10.6 | 0 | 0 | met |
 | cmg_waiter | whole, CmgCfgReduced | 25,053 | 3,488.9 | +812.9 | +16.8 | +1,139.0 | +14.5 | 0 | 0 | met |
 | cmg_range_home | whole, CmgCfgReduced | 36,161 | 5,000.3 | +353.4 | +20.1 | +928.6 | +14.6 | 0 | 0 | met |
 | cmg_chi_port_top | whole, CmgCfgReduced (16 tracker entries) | 42,726 | 5,770.5 | +43.0 | +14.6 | +742.3 | +12.2 | 0 | 0 | met |
@@ -336,14 +345,15 @@ the second attempt is this reduced layout. Its worst setup path runs from
 chi_ans_i into the response side's data queue (+43.0 ps at the slow corner),
 and its detailed route peaked at 14.8 GB. Its run was stopped once by the
 memory of other jobs and resumed from global route, and took about 2 hours
-40 minutes in all on a loaded machine. `make synth` has not yet timed the
-port at full size.
+40 minutes in all on a loaded machine. `make synth` times the port at its
+full size (the synthesis table above).
 
-The cmg_amo_unit row comes from `make pnr PNR_UNIT=cmg_amo_unit` with 8
-threads on this tree's RTL, which has the AMO unit's CHI changes (the
-181-bit request struct, the masked store, the Endian reversal and the CHI
-answer output). It took 18
-minutes, its detailed route 10 minutes at 10.1 GB, and its worst setup path
+The cmg_amo_unit row comes from `make pnr PNR_UNIT=cmg_amo_unit` with the
+default 3 threads on this tree's RTL, which has every CHI change of the AMO
+unit (the 181-bit request struct, the masked store, the Endian reversal, the
+CHI answer output, the CHI operation event and the ChiEccCorrected and
+ChiEccFatal log codes). It took 54 minutes on a machine shared with test
+builds, its detailed route 41 minutes at 8.3 GB, and its worst setup path
 runs from wait_room_i to req_ready_o, as in release 1.0.
 
 The rows of cmg_range_home, cmg_waiter, cmg_barrier and
@@ -408,8 +418,16 @@ on a netlist first showed that it drove tile 15 - t where it meant tile t,
 because a netlist flattens each unpacked port array with element 0 in the
 highest bits, and the bench now follows that order.
 `make gate GATE_MODE=units` takes each unit's netlist from X through reset,
-and on the same netlists every control output of all nine units is known
-afterwards.
+and on the netlists of this tree's `make synth SYNTH_TOP=cmg_small` run every
+control output of all ten units, the CHI port's included, is known
+afterwards (1 min 49 s). The port's netlist goes through rst_ni with
+chi_rst_ni, and then a partner brings both links up and must receive a
+credit on RXREQ and RXDAT. Its control outputs are every LCRDV, FLITPEND and
+FLITV, the link and SACTIVE outputs, the AMO request valid, the error
+record's valid and the error strobe. The flit payloads, the AMO request and
+the error record are data, which the interface specification leaves
+unreset. The check sends no request, so a flop that matters only with an
+entry in use is not reached, and it does not take either reset alone.
 
 ## Known issues
 

@@ -98,6 +98,12 @@ simulation adds the macro model with `dv/cmg_sim.f`.
   unit.
 - A 5-port mesh router with three virtual channels, credit flow control and
   a 2-cycle hop, and network interfaces that add no cycle at zero load.
+- An AMBA CHI subordinate (SN-F) port per slice for far atomics, reads and
+  writes on the slice's sync memory from the coherent interconnect: every
+  atomic at 4 and 8 bytes (AtomicCompare at 8 and 16) in both endians,
+  ReadNoSnp, WriteNoSnpPtl, wake-one and wake-all address aliases, request
+  order at each word, completion only after execution, direct data and
+  write transfers, NDERR and DERR outcomes, and both resets.
 
 Release 1.0 is tagged `v1.0` at commit d55a9ac. It holds every feature
 above except shared and exclusive queue locks, on both builds, and every one
@@ -109,31 +115,27 @@ again and meets every check (the layout table says which rows come from
 which release), so all 16 units of `make pnr` meet on their RTL. Release
 1.1 is tagged `v1.1` at commit 3fd272a.
 
-The AMBA CHI far-atomic completer port, the next feature, is specified in
-the interface specification and the microarchitecture manual and checked
-by a Murphi model of the port and its partner. Every slice of both builds
-now has one. `cmg_top`, `cmg_small` and `cmg_large` carry its pins per slice
+Release 1.2 adds the AMBA CHI far-atomic completer port. Every slice of
+both builds has one, through which agents on the chip's coherent
+interconnect run far atomics, reads and writes on that slice's sync memory.
+`cmg_top`, `cmg_small` and `cmg_large` carry its pins per slice
 (chi_rst_ni through a synchronizer, chi_node_id_i, the four channels and the
-link signals), the flit structs are type parameters of `cmg_top`, and the
-slice takes mesh and CHI operations into its AMO unit round robin, counts the
-CHI operations inside the unit for the port's drain wait after chi_rst_ni,
-and feeds the port's refusal records and error strobes to its error funnel
-and events. The AMO unit logs CHI ECC events as ChiEccCorrected and
-ChiEccFatal, `cmg_csr` counts CHI_OP and CHI_ERR per slice, and the register
-header has both. The link layer (`cmg_chi_link`) and port (`cmg_chi_port`,
-with the link in `cmg_chi_port_top`) are tested on benches of their own with
-a CHI partner model (`dv/bfm/cmg_chi_partner.sv`), a k-induction proof of the
-link and planted faults. The tracker size is the configuration struct's
-`chi_entries`, 32 in both builds. The top-level bench has a partner on every
-slice's pins and feeds every flit to the reference model. Of its 22
-top-level CHI tests, nine pass: five of the six Murphi replays,
-top_chi_latency and top_chi_latency_large, top_chi_chi_rst (chi_rst_ni alone
-in mid-traffic, with a flit in the first cycle after it) and top_chi_wake.
-The other eleven on the small build and two on the large build have not
-passed yet (see the
-known issues), so most of the port's behaviour and its rates are not yet
-shown at the top level. These CHI changes came after the v1.1 tag, and
-v1.2 is not tagged.
+link signals), and the flit structs are type parameters of `cmg_top`. The
+link layer (`cmg_chi_link`) and the port (`cmg_chi_port`, with the link in
+`cmg_chi_port_top`) take requests into a tracker of the configuration
+struct's `chi_entries` (32 in both builds), and `cmg_slice_amo_arb` shares
+the AMO unit's input between the mesh and the port round robin and counts
+the CHI operations inside the unit for the port's drain wait after
+chi_rst_ni. The AMO unit has a masked store, big-endian arithmetic and an
+answer output to the port, and logs CHI ECC events as ChiEccCorrected and
+ChiEccFatal. The port's refusals reach the error log as ChiRefused, and
+`cmg_csr` counts CHI_OP and CHI_ERR per slice. The port is specified in the
+interface specification, checked by a Murphi model with its partner and a
+k-induction proof of the link, and tested on benches of its own and by 22
+top-level tests with a CHI partner on every slice's pins, which all pass.
+Both builds were synthesized with the port at full size, its netlist leaves
+reset with every control output known, and the port (at 16 entries) and
+the changed AMO unit meet every check in layout.
 
 ## Running
 
@@ -165,6 +167,23 @@ charges page reclaim during the top-level compiles to them as system time.
 The aim is at most 6,000 s of CPU, so that a 2-core machine at half the speed
 ends inside CI's 120-minute limit. The CI row of the results gives the
 figures.
+
+The top-level tests run on three builds. top_large takes the tests that
+need 64 tiles, 8 slices or 14 hops: the two 64-tile fairness tests, the
+large-build latency figures (the four top_rw_*_latency_large tests,
+top_rw_active_crossing and top_chi_latency_large), the full waiter tables
+(top_wait_full, top_wait_full_words), the 64-arrival barriers
+(top_barrier_all_large, top_barrier_next_during_release_large) and the CHI
+tests of all eight ports (top_chi_opcodes_large, top_chi_random_large).
+top_reduced, built with the queue-lock tests alone, takes
+top_random_locks_reduced and top_rw_random_reduced. top_small takes every
+other test, top_amo_random_large, top_mixed_large and top_rw_random_large
+among them, whose checks do not depend on the tile count. top_large is
+built without coverage, because the other builds reach every line, branch
+and cover point that its tests reach, and `make coverage` says that it
+reads no file from it. Each group of top-level tests runs in a process of
+its own in `dv/top/tb_top.sv`, so that no C++ function of the bench holds
+every test.
 
 ## Measured results
 
@@ -442,16 +461,15 @@ failing CI.
 | waiter proofs | smaller table | waiter_answer and waiter_wake_order close by k-induction on a 4-entry table. At 8 and 32 entries they did not finish in seven minutes. The concurrent SVA of the same properties runs at full size in the waiter bench. Every recorded WAIT answered at least once (a liveness property) is not proved |
 | M29 | waived mutant | the extra loop pass reads an out-of-range bank entry, which Verilator returns as the in-range one, so no simulation can kill it, and eqy cannot prove it through the X. The reason is in `dv/mutants/waivers.tsv` |
 | mutant split | rule not met | 14 of the 30 rows are in control logic and 16 in data paths, one short of half, because the draws of dv/mutants/draws.sh asked for 14 control lines in all. Draws only add rows and the table holds 30, so the split stays |
-| top-level test builds | CI time | Verilator 5.052 writes every scheduled function once per instance, so the C++ of top_small is 136 MB, of which the tile agents take 34 MB and the slices 27 MB. Its hierarchical mode stops with an internal error on the type parameters. The top-level builds of top_small and top_large compile each C++ file on its own in 4 jobs, the design's files at -O1 and the files that hold testbench coroutines at -O0, because gcc takes over half an hour for those at -O1. This doubled the CPU of those builds and cut their tests' CPU to about a fifth. top_reduced stays at -O0 in four groups |
+| top-level test builds | CI time | Verilator 5.052 writes every scheduled function once per instance, so the C++ of top_small is 210 MB (the bench 98 MB, the tile agents 50 MB, the slices 32 MB) and that of top_large 500 MB (the tile agents 181 MB, the bench 133 MB). Its hierarchical mode stops with an internal error on the type parameters. The top-level builds of top_small and top_large compile each C++ file on its own in 4 jobs, the design's files at -O1 and the files that hold testbench coroutines at -O0, because gcc takes over half an hour for those at -O1. This doubled the CPU of those builds and cut their tests' CPU to about a fifth. Each group of tests is a process of its own, so the largest bench coroutine (the range tests) compiles in about 46 s of CPU, where the single process that held every test took about 260 s and most of the build's wall time. top_reduced stays at -O0 in four groups and is built with the queue-lock tests alone |
 | model_read_racing_relaunch | model weakness | when a window is launched again before the B of its earlier launch, the reference model keeps only the state before the last launch, so it can reject a value from an earlier state or take an ambiguous value as the last launch's outcome. No test presents such writes. Found by reading the model |
 | model_read_racing_writes | model weakness | with two writes to one window open at once, the reference model ends the race of an ARG0, ARG1 or STATUS read at the first B, so a read between the two B responses that shows the older value fails. No test presents such writes. Found by reading the model |
 | interrupt status bit 1 | behaviour to note | the error bit is set in every cycle the error log is non-empty, so writing 1 clears it only once the log is empty |
 | qlock_home proof | bounded | the proof of both modes does not close by k-induction, so make formal checks it to 11 steps from reset (bitwuzla). The counterexamples to induction that remain are about queue order, a writer placed against closures whose ACTIVE(k, W) the home has not yet taken, and closing them needs ranks for groups and closing writers in the harness. Two of the eight cover points (an ACTIVE(open) with group size 0, and two closures pending at once) are first reached at steps 13 and 15, beyond the proof's depth, and their cover run (`dv/formal/qlock/qlock_cover_deep.sby`, 652 s) is not in make formal. The other six are in make formal as qlock_home_cover |
-| top-level CHI tests | failing, listed | eleven CHI tests on the small build and two on the large build are in `dv/known_issues.lst` with their first failure. Five directed tests stop on the reference model's expectation that a request takes the lowest free tracker entry, which the interface specification does not require, two random tests on the model's DataID check of CompData, top_chi_rst on an NDERR response the model rejects, top_chi_stress and top_chi_throughput on their own setup, and top_murphi_chi_credit_busy_entry on the port's assertion that each response queue always has a free place, which a full tracker with held TXDAT credits breaks without an overflow. None was examined further, so C1, C2, C4, C5 and C6 of the design review are covered at the top level only by tests that do not yet pass, and the CHI rates are measured only on the port's own bench (chi_port_throughput). |
-| top_rw_random_reduced | regression, listed | it passed on release 1.1 and fails on top_reduced since the CHI port and its partners were added (seed 504): tile 5 launches window 0 before reading its outcome and the launch is answered 2 where the model expects 0. top_rw_random_small, top_rw_random_small_2 and top_rw_random_large pass. Not yet examined |
-| CHI port after v1.1 | runs not done | make synth of both builds with the port, `make gate GATE_MODE=units` on the port's netlist, and a layout of cmg_amo_unit after its CHI event and log-code change were not run. The slice's two planted faults M49 and M50 name top_murphi_chi_gen_not_checked and have not run, because the unit "slice" is not enabled in make mutants |
 | CHI_ERR across chi_rst_ni | behaviour to note | when a Comp and a CompData both complete with an error in one cycle, the second error strobe leaves one cycle later from a backlog count, and chi_rst_ni in that cycle clears the backlog, so CHI_ERR counts one request fewer. The interface specification allows it. Found by reading the RTL |
 | csr mutant row | not drawn | the lines of cmg_csr changed for the two counters are case items and strobe assignments that no operator of the draw list alters, so the planned csr row has no line |
+| random streams of the split bench | behaviour to note | since each group of top-level tests runs in a process of its own, 17 random tests draw a different stream from the same seed than before (among them top_random_locks, top_fairness_small, top_range_c_lock, the rw random and fairness tests and top_murphi_chi_no_drain_wait). Their checks and seeds are unchanged and they pass, and the cause of the changed order of draws has not been found. The changed stream hid the reader-writer random threads' tile-reset race for seed 504 before the threads were fixed |
+| M50 | killed by an assertion | the slice's fault that always gives the AMO unit to the CHI port is killed in make mutants by the arbiter's own assertion in top_chi_chi_rst. top_chi_throughput also fails on it by its rate check (tile AMOs at 0.000 per cycle), which was seen once outside make mutants |
 
 Weaknesses found by reading or by the benches, not yet covered:
 
@@ -512,6 +530,13 @@ Weaknesses found by reading or by the benches, not yet covered:
   order is certain. Elsewhere it checks a writer alone, one reader group at a
   time and poison. It has no check that a gated window is woken at its
   grant, so a lost wake shows only as the test's cycle watchdog.
+- The port's gate-level reset check sends no request, so a flop that matters
+  only with a tracker entry in use is not reached, and it takes rst_ni and
+  chi_rst_ni together, never one alone. It is zero-delay without SDF.
+- top_chi_stress reads the AMO unit's answer handshake inside the small
+  build's slice to show the stall by the mesh, which no port shows, so that
+  part runs on the small build only. top_chi_throughput drives tile AMOs
+  only at slice 0, so the shared rates are measured at that slice alone.
 - qlock_rw_active_ignored shows an ignored ACTIVE(open) only by sending a
   stray one that the home must ignore, because in legal traffic the ACTIVE(k,
   W) that follows sets the same state.

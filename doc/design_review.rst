@@ -459,7 +459,10 @@ Later changes
        are laid out, and cmg_slice holds only instances. The 492 cells of
        cmg_top outside every unit are listed in the README.
      - make pnr PNR_UNIT="cmg_slice_dispatch cmg_slice_events", the qlock
-       bench, top_acquire_latency, top_barrier_all
+       bench, top_acquire_latency, top_barrier_all. The CHI port's AMO input
+       arbiter and operation count, added later, sit in cmg_slice_amo_arb
+       for the same reason, laid out by make pnr
+       PNR_UNIT=cmg_slice_amo_arb
    * - 13
      - The gate-level bench had run only on the RTL. Run on a netlist, it
        drove tile 15 - t where it meant tile t, because the netlist flattens

@@ -910,9 +910,20 @@ test or a proof of equivalence (``dv/mutants/equivalent.tsv`` names the
 command that proves it), and at most two are waived in
 ``dv/mutants/waivers.tsv`` with a reason. Of the first 30 rows, 14 fell in
 control logic and 16 in data paths, one short of half, because the draws
-asked for 14 control lines in all. The table now holds 36 rows, 17 in control
-logic and 19 in data paths, after three rows left it and nine were added for
-shared and exclusive queue locks (below).
+asked for 14 control lines in all. The table now holds 47 rows, after three
+rows left it, nine were added for shared and exclusive queue locks and
+eleven for the CHI port (below).
+
+Where three or more rows run against the same unit testbench, make mutants
+builds one copy for them, with each row's line in that copy behind a
+runtime switch (``+fault_<id>=1``) that keeps the original logic while it is
+off. The switches exist only in the copy. A row whose test ends on the
+watchdog runs against the reduced preset's bench of its unit where one
+exists, because the same lines run there and the watchdog comes about ten
+times sooner (M22 to M24 on the reduced waiter bench, M36 to M39 on the
+reduced queue-lock bench). The slice's rows run on plain top_small copies,
+whose one-line faults change only two to five of the generated C++ files, so
+the compiler cache serves the rest.
 
 make pnr and make synth run for a release.
 
@@ -1588,7 +1599,15 @@ its candidate lines from every line of cmg_chi_link, cmg_chi_link_rx and
 cmg_chi_link_tx and added rows M40 to M42 (two control, one data), each run
 against chi_link_random, and the draw with seed 302 took them from every
 line of the four port modules and added rows M43 to M46 (two control, two
-data), each run against chi_port_random. All seven are killed.
+data), each run against chi_port_random. All seven are killed. The draws
+with seeds 401 to 403 took lines changed to put the port into the builds:
+M47 in the AMO unit's CHI log codes (amo_chi_ecc), M48 in the port's error
+backlog (chi_port_refused), and M49 and M50 in the slice's AMO input
+arbiter and CHI operation count, now in ``cmg_slice_amo_arb``. M49 keeps the
+port's drain wait from ending, so top_chi_latency fails when its first
+request is not done in 400 cycles. M50 gives the AMO unit to the port
+whenever both sources wait, and top_chi_chi_rst fails on the arbiter's
+assertion that the two sources alternate. All four are killed.
 
 Top-level CHI tests
 -------------------

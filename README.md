@@ -320,6 +320,7 @@ no logic cell in its 2 um halo.
 | cmg_slice_errors | whole | 1,805 | 257.1 | +254.8 | +20.0 | +370.1 | +17.2 | 0 | 0 | met |
 | cmg_slice_local | whole | 357 | 41.4 | +313.5 | +16.4 | +399.8 | +18.9 | 0 | 0 | met |
 | cmg_slice_merge | whole | 35 | 3.7 | +275.5 | +6.8 | +379.9 | +11.2 | 0 | 0 | met |
+| cmg_slice_amo_arb | whole, 20% utilization | 982 | 81.3 | +91.5 | +14.5 | +258.4 | +14.3 | 0 | 0 | met |
 | cmg_noc_router | whole | 41,711 | 6,173.9 | +504.8 | +25.4 | +1,027.4 | +17.0 | 0 | 0 | met |
 | cmg_barrier | whole, 2 macros | 19,584 | 2,997.2 | +170.8 | +10.5 | +827.6 | +6.9 | 0 | 0 | met |
 | cmg_tile_agent | whole | 52,927 | 6,785.4 | +10.9 | +13.4 | +302.8 | +16.3 | 0 | 0 | met |
@@ -366,6 +367,12 @@ and its detailed route peaked at 14.8 GB. Its run was stopped once by the
 memory of other jobs and resumed from global route, and took about 2 hours
 40 minutes in all on a loaded machine. `make synth` times the port at its
 full size (the synthesis table above).
+
+The cmg_slice_amo_arb row comes from `make pnr PNR_UNIT=cmg_slice_amo_arb`
+on this tree's RTL, at 20% utilization because its 553 pins do not fit the
+perimeter of a die at the default 40%. It took 2 minutes, and its worst
+setup path runs in2out from chi_valid_i through the pick to the AMO unit's
+request (unit_o), which has the whole period less both port budgets.
 
 The cmg_amo_unit row comes from `make pnr PNR_UNIT=cmg_amo_unit` with the
 default 3 threads on this tree's RTL, which has every CHI change of the AMO

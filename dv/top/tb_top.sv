@@ -462,9 +462,15 @@ module tb_top #(
 
   // cycles spent in tile reset, so that a thread can tell that a reset met its operation
   longint unsigned tile_reset_cycles[NumTiles] = '{default: 0};
+  longint unsigned rst_cycles = 0;
   always @(posedge clk) begin
     for (int unsigned t = 0; t < NumTiles; t++) if (!tile_rst_n[t]) tile_reset_cycles[t]++;
+    if (!rst_n) rst_cycles++;
   end
+
+  function automatic longint unsigned reset_cycles_of(int unsigned t);
+    return tile_reset_cycles[t] + rst_cycles;
+  endfunction
 
   // outputs held low through reset
   logic reset_edge_seen = 1'b0;
@@ -651,14 +657,17 @@ module tb_top #(
 
   // window operations
 
-  // a transfer cut by a reset has no response to check
+  // A transfer cut by a reset has no response to check, and neither has one that a reset
+  // met, because the master sends a write presented during the reset after it.
   task automatic launch(int unsigned t, int unsigned w, logic [6:0] offset,
                         logic [AxiDataW-1:0] data, input int expected = AxiRespOkay);
     axi_result_t result;
     logic [1:0] resp;
+    longint unsigned resets = reset_cycles_of(t);
     wait_result(post_write(t, reg_addr(w, offset), data), result);
     resp = result.resp;
-    if (!result.aborted && expected >= 0 && resp !== 2'(expected)) begin
+    if (!result.aborted && reset_cycles_of(t) == resets && expected >= 0 &&
+        resp !== 2'(expected)) begin
       error(
           $sformatf(
           "tile %0d window %0d launch %0h answered %0d, expected %0d", t, w, offset, resp, expected

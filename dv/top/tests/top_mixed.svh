@@ -25,8 +25,10 @@
   task automatic timed_launch(int unsigned t, int unsigned w, logic [6:0] offset,
                               logic [AxiDataW-1:0] data, output axi_result_t result,
                               input int expected = AxiRespOkay);
+    longint unsigned resets = reset_cycles_of(t);
     wait_result(post_write(t, reg_addr(w, offset), data), result);
-    if (!result.aborted && expected >= 0 && result.resp !== 2'(expected)) begin
+    if (!result.aborted && reset_cycles_of(t) == resets && expected >= 0 &&
+        result.resp !== 2'(expected)) begin
       error($sformatf("tile %0d window %0d launch %0h answered %0d, expected %0d", t, w, offset,
                       result.resp, expected));
     end

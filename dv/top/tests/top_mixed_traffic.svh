@@ -64,6 +64,7 @@
     if (mixed_halt || status[5] !== 1'b1) return;
     wait_cycles($urandom_range(40, 0));
     if ($urandom_range(7, 0) == 0) launch(t, w, WinAmo, '0, AxiRespSlvErr);
+    if (mixed_halt) return;
     lock_release(t, w, $urandom_range(1, 0));
   endtask
 

@@ -134,8 +134,11 @@ interface specification, checked by a Murphi model with its partner and a
 k-induction proof of the link, and tested on benches of its own and by 22
 top-level tests with a CHI partner on every slice's pins, which all pass.
 Both builds were synthesized with the port at full size, its netlist leaves
-reset with every control output known, and the port (at 16 entries) and
-the changed AMO unit meet every check in layout.
+reset with every control output known, and the port (at 16 entries), the
+changed AMO unit, the new `cmg_slice_amo_arb` and the slice's event and
+error modules and the error log, whose records and events grew, meet every
+check in layout. `cmg_csr`, which gained the CHI counters, has not been laid
+out again (see the known issues).
 
 ## Running
 
@@ -313,11 +316,11 @@ no logic cell in its 2 um halo.
 | cmg_noc_ni | whole | 1,418 | 115.6 | +75.7 | +24.5 | +271.2 | +5.7 | 0 | 0 | met |
 | cmg_noc_ni with a slice | whole, HasSlice=1 | 5,510 | 695.6 | +16.9 | +6.8 | +245.2 | +11.4 | 0 | 0 | met |
 | cmg_csr | whole | 11,242 | 1,498.6 | +123.1 | +4.0 | +294.2 | +7.7 | 0 | 0 | met |
-| cmg_recovery_log | whole | 10,920 | 1,591.8 | +638.5 | +22.1 | +1,007.2 | +10.6 | 0 | 0 | met |
+| cmg_recovery_log | whole | 10,443 | 1,558.4 | +539.1 | +35.0 | +1,005.3 | +23.9 | 0 | 0 | met |
 | cmg_qlock_home | whole, 12 macros | 16,545 | 5,636.6 | +89.7 | +5.7 | +310.6 | +6.0 | 0 | 0 | met |
 | cmg_slice_dispatch | whole | 10,775 | 1,605.1 | +126.7 | +26.1 | +314.5 | +16.8 | 0 | 0 | met |
-| cmg_slice_events | whole, 30% utilization | 1,087 | 111.0 | +1,212.9 | +27.8 | +1,316.4 | +19.5 | 0 | 0 | met |
-| cmg_slice_errors | whole | 1,805 | 257.1 | +254.8 | +20.0 | +370.1 | +17.2 | 0 | 0 | met |
+| cmg_slice_events | whole, 30% utilization | 1,108 | 113.4 | +1,238.9 | +12.5 | +1,328.0 | +20.6 | 0 | 0 | met |
+| cmg_slice_errors | whole | 1,805 | 257.1 | +253.8 | +22.1 | +370.2 | +18.9 | 0 | 0 | met |
 | cmg_slice_local | whole | 357 | 41.4 | +313.5 | +16.4 | +399.8 | +18.9 | 0 | 0 | met |
 | cmg_slice_merge | whole | 35 | 3.7 | +275.5 | +6.8 | +379.9 | +11.2 | 0 | 0 | met |
 | cmg_slice_amo_arb | whole, 20% utilization | 982 | 81.3 | +91.5 | +14.5 | +258.4 | +14.3 | 0 | 0 | met |
@@ -343,10 +346,10 @@ dispatch queues and event register are modules of their own, so cmg_slice
 holds only instances.
 
 The rows of cmg_qlock_home, cmg_tile_agent, cmg_noc_router, both cmg_noc_ni
-rows, cmg_csr and the five slice modules come from runs on release 1.1's
-RTL, one after the other with 8 threads (`NUM_CORES=8`). cmg_slice_local,
-cmg_slice_merge and cmg_slice_errors gave the same figures as in release
-1.0. The router, whose forward buffers grew with the 24-bit payload, took 37
+rows, cmg_csr, cmg_slice_dispatch, cmg_slice_local and cmg_slice_merge come
+from runs on release 1.1's RTL, one after the other with 8 threads
+(`NUM_CORES=8`). cmg_slice_local and cmg_slice_merge gave the same figures
+as in release 1.0. The router, whose forward buffers grew with the 24-bit payload, took 37
 minutes (its detailed route 19 minutes at 15.8 GB). The home took 18 minutes
 (its detailed route 11 minutes at 9.5 GB), and the tile agent 72 minutes
 (its detailed route 40 minutes at 18.3 GB). The worst setup path of the home
@@ -368,6 +371,15 @@ memory of other jobs and resumed from global route, and took about 2 hours
 40 minutes in all on a loaded machine. `make synth` times the port at its
 full size (the synthesis table above).
 
+The rows of cmg_slice_events, cmg_slice_errors and cmg_recovery_log come
+from `make pnr PNR_UNIT="cmg_slice_events cmg_slice_errors cmg_recovery_log
+cmg_csr"` on this tree's RTL, whose package gives the event register the
+two CHI bits and the error records the three CHI codes. cmg_csr, which
+gained the CHI_OP and CHI_ERR counters, was in the same run, and its layout
+was stopped in detailed route to keep the machine idle for the CI
+rehearsal, so its row is still release 1.1's and its CHI counters have not
+been laid out.
+
 The cmg_slice_amo_arb row comes from `make pnr PNR_UNIT=cmg_slice_amo_arb`
 on this tree's RTL, at 20% utilization because its 553 pins do not fit the
 perimeter of a die at the default 40%. It took 2 minutes, and its worst
@@ -382,8 +394,8 @@ ChiEccFatal log codes). It took 54 minutes on a machine shared with test
 builds, its detailed route 41 minutes at 8.3 GB, and its worst setup path
 runs from wait_room_i to req_ready_o, as in release 1.0.
 
-The rows of cmg_range_home, cmg_waiter, cmg_barrier and
-cmg_recovery_log come from release 1.0's runs. Their source files did not
+The rows of cmg_range_home, cmg_waiter and cmg_barrier come from release
+1.0's runs. Their source files did not
 change for release 1.1, and the package change that reaches them is the two
 new event bits, which they drive to zero. The range home's detailed route
 took 93 minutes at 12.0 GB with the default 3 threads. The units laid out
@@ -474,6 +486,7 @@ failing CI.
 | interrupt status bit 1 | behaviour to note | the error bit is set in every cycle the error log is non-empty, so writing 1 clears it only once the log is empty |
 | qlock_home proof | bounded | the proof of both modes does not close by k-induction, so make formal checks it to 11 steps from reset (bitwuzla). The counterexamples to induction that remain are about queue order, a writer placed against closures whose ACTIVE(k, W) the home has not yet taken, and closing them needs ranks for groups and closing writers in the harness. Two of the eight cover points (an ACTIVE(open) with group size 0, and two closures pending at once) are first reached at steps 13 and 15, beyond the proof's depth, and their cover run (`dv/formal/qlock/qlock_cover_deep.sby`, 652 s) is not in make formal. The other six are in make formal as qlock_home_cover |
 | CHI_ERR across chi_rst_ni | behaviour to note | when a Comp and a CompData both complete with an error in one cycle, the second error strobe leaves one cycle later from a backlog count, and chi_rst_ni in that cycle clears the backlog, so CHI_ERR counts one request fewer. The interface specification allows it. Found by reading the RTL |
+| cmg_csr layout on this tree | not run to the end | the layout of cmg_csr with the CHI_OP and CHI_ERR counters was started with the other units whose RTL the CHI port changed and stopped in detailed route to keep the machine idle for the CI rehearsal. Its layout row is release 1.1's. Both builds' synthesis times it at full size with positive slack (+389.4 ps small, +391.1 ps large) |
 | csr mutant row | not drawn | the lines of cmg_csr changed for the two counters are case items and strobe assignments that no operator of the draw list alters, so the planned csr row has no line |
 | random streams of the split bench | behaviour to note | since each group of top-level tests runs in a process of its own, 17 random tests draw a different stream from the same seed than before (among them top_random_locks, top_fairness_small, top_range_c_lock, the rw random and fairness tests and top_murphi_chi_no_drain_wait). Their checks and seeds are unchanged and they pass, and the cause of the changed order of draws has not been found. The changed stream hid the reader-writer random threads' tile-reset race for seed 504 before the threads were fixed |
 | M50 | killed by an assertion | the slice's fault that always gives the AMO unit to the CHI port is killed in make mutants by the arbiter's own assertion in top_chi_chi_rst. top_chi_throughput also fails on it by its rate check (tile AMOs at 0.000 per cycle), which was seen once outside make mutants |

@@ -138,7 +138,7 @@ reset with every control output known, and the port (at 16 entries), the
 changed AMO unit, the new `cmg_slice_amo_arb` and the slice's event and
 error modules and the error log, whose records and events grew, meet every
 check in layout. `cmg_csr`, which gained the CHI counters, has not been laid
-out again (see the known issues).
+out again (see the known issues). Release 1.2 is tagged `v1.2` at commit 669a8c0.
 
 ## Running
 

@@ -556,10 +556,11 @@ back (also by LOAD), an ErrEccCorrected record is logged, and the operation
 completes normally. A double-bit error leaves the word unchanged, ends the
 operation with ECC (RESULT unchanged), and logs ErrEccFatal with the sync
 address. An operation that follows on the same word before the failed one
-would have written it also ends with ECC and writes nothing. Because nothing
-rewrites the word, it keeps answering ECC until the next rst_ni. The ECC
-injection registers flip chosen stored bits of the next write to one word, so
-tests can create both cases.
+would have written it also ends with ECC and writes nothing. Every operation
+that ends with ECC logs one ErrEccFatal (ChiEccFatal for a CHI request).
+Because nothing rewrites the word, it keeps answering ECC until the next
+rst_ni. The ECC injection registers flip chosen stored bits of the next write
+to one word, so tests can create both cases.
 
 The sync memory reads zero after rst_ni. Requests wait at the home until the
 clearing ends (INIT_STATUS bit 1).
@@ -920,7 +921,8 @@ wait_ack_i, wake_o and the tile's AXI port, under these rules:
    AXI transfer of the tile is open, no enabled interrupt is pending, wake is
    low and wait_ack is low. No other transfer is open when no AWVALID, WVALID
    or ARVALID is high at the port, no write awaits its B and no read beat
-   other than the held one is outstanding.
+   other than the held one is outstanding. It rises in the cycle after these
+   conditions hold.
 2. The controller raises wait_ack while it sees wait_req high. It stops the
    core clock at least one cycle after raising wait_ack, and only if
    wait_req is still high and wake is low at that time.
@@ -1229,7 +1231,7 @@ log2(Size/2) of Addr inverted. The compared bytes take the swap value when
 they equal the compare value. WriteNoSnpPtl writes the bytes whose BE bit is
 set within the window from Addr to the next Size boundary, and ignores BE
 bits outside it. A WriteNoSnpPtl with no enabled byte in the window executes
-like any other and writes nothing.
+like any other and changes no byte.
 
 CompData is one flit with DataID {Addr[5], 0}. It carries the 8-byte word in
 its lanes for ReadNoSnp, the old Size bytes at Addr for AtomicLoad and
@@ -1360,7 +1362,8 @@ Every request takes one of the port's tracker entries (CHI entries in the
 preset table) in the order in which the REQ flits arrive at RXREQ, which is
 the request order. It takes the lowest-numbered free entry, and holds it
 from its REQ flit until its last response flit has been sent and its last
-data flit has arrived. DBIDResp and ReadReceipt are sent at once. Requests
+data flit has arrived. A PrefetchTgt or PCrdReturn frees its entry when it
+passes the issue point. DBIDResp and ReadReceipt are sent at once. Requests
 then pass one issue point in request order, each once every data flit it
 needs has arrived (a request without data at once). An executed request
 enters the AMO unit there, and the others complete there. The serial order
@@ -1699,6 +1702,10 @@ passed on. Two cycles after tile_rst_ni falls:
 * wait_req falls, and if wait_ack is high, wake rises and stays high until
   wait_ack falls.
 
+After a pulse of one cycle, an access presented in the first cycle after
+tile_rst_ni rises is taken before the reset acts and dropped with the open
+transfers.
+
 The tile then runs its recovery sequence:
 
 1. Every NEXT register holding a lock releases it as LOCK_REL would, to the
@@ -1794,10 +1801,13 @@ beyond it, which leaves every error bit low.
 ECC injection is armed by writing ECC_CTRL with bit 31 set. The next write of
 the sync word at ECC_ADDR stores the data XOR the two data masks and the
 check bits XOR ECC_CTRL[7:0], and bit 31 reads 0 from the cycle after that
-write. One flipped bit gives a correctable error, two give an uncorrectable
-one. A write of ECC_CTRL with PSTRB[3] set in the cycle in which an injection
-is used keeps the value it writes to bit 31, so software can arm the next
-injection at once. A write without PSTRB[3] leaves the bit to be cleared.
+write. Every executed operation other than LOAD, WAIT_ADDR and ReadNoSnp
+writes the word, even when no byte changes, and so does the write-back of a
+corrected word. One flipped bit gives a correctable error, two give an
+uncorrectable one. A write of ECC_CTRL with PSTRB[3] set in the cycle in
+which an injection is used keeps the value it writes to bit 31, so software
+can arm the next injection at once. A write without PSTRB[3] leaves the bit
+to be cleared.
 
 Every queue lock and every range group that a window holds has a lease. While
 LEASE_LIMIT holds a value L above 0, a lease expires at least L and at most
@@ -1823,10 +1833,12 @@ zero, and a pop of an empty log has no effect. A record is 53 bits:
 =======  ======  ===================================================
 bits     field   meaning
 =======  ======  ===================================================
-[39:0]   addr    lock address, sync byte address for ECC records, or
-                 request fields for ChiRefused (see the CHI port)
+[39:0]   addr    lock address, sync byte address of the 8-byte word
+                 (bits [2:0] zero) for ECC records, or request fields
+                 for ChiRefused (see the CHI port)
 [42:40]  slice   slice that reported it
-[48:43]  tile    tile concerned, zero for the three CHI codes
+[48:43]  tile    tile concerned (for PoisonEvicted, the tile whose ACQ
+                 evicted the entry), zero for the three CHI codes
 [52:49]  code    1 PoisonEvicted, 2 EccCorrected, 3 EccFatal,
                  4 LeaseExpired, 5 WakeDropped, 6 ChiRefused,
                  7 ChiEccCorrected, 8 ChiEccFatal
@@ -1843,7 +1855,7 @@ offset  name            counts
                         on acceptance, in either mode
 +0x08   RANGE_BLOCKED   range groups that had to wait
 +0x0C   AMO             AMOs executed
-+0x10   WAIT            WAIT requests executed
++0x10   WAIT            WAIT requests executed, whatever their answer
 +0x14   BARRIER         barrier episodes released
 +0x18   WAIT_SUM_LO     sum of wait cycles, bits [31:0]
 +0x1C   WAIT_SUM_HI     sum of wait cycles, bits [63:32]
@@ -1926,7 +1938,7 @@ README gives the measured figures and the tests that measure them.
      - measured at the ports
      - limit
    * - uncontended acquire
-     - From the edge at which the LOCK_ACQ W beat is accepted to the edge at which RVALID first rises for a WAIT read of that window issued right after, h from tile to home.
+     - From the edge at which the LOCK_ACQ W beat is accepted to the edge at which RVALID first rises for a WAIT read of that window issued right after, h from tile to home, with wait_ack_i low throughout.
      - 4h + 12 cycles
    * - handoff
      - From the edge at which the holder's LOCK_REL W beat is accepted to the edge at which wake_o of the next waiter (gated on a WAIT read) rises, h from holder to waiter, with no request for that lock reaching the home.
@@ -1983,7 +1995,7 @@ For a group that the home granted, hL is 0.
      - measured at the ports
      - limit
    * - uncontended acquire in either mode, and a reader joining the group that holds the lock with no writer queued
-     - From the edge at which the LOCK_ACQ W beat is accepted to the edge at which RVALID first rises for a WAIT read of that window issued right after, h from tile to home. A joining reader's ACQ reaches the home after the group's first ACTIVE, for which a LOCK_ACQ W beat accepted at least 2hL cycles after the group's first grant is enough, and no exclusive LOCK_ACQ of the lock is pending at any time from that beat to the reader's grant.
+     - From the edge at which the LOCK_ACQ W beat is accepted to the edge at which RVALID first rises for a WAIT read of that window issued right after, h from tile to home, with wait_ack_i low throughout. A joining reader's ACQ reaches the home after the group's first ACTIVE, for which a LOCK_ACQ W beat accepted at least 2hL cycles after the group's first grant is enough, and no exclusive LOCK_ACQ of the lock is pending at any time from that beat to the reader's grant.
      - 4h + 12 cycles
    * - writer to writer, and writer to the first reader of the next group
      - From the edge at which the holder's LOCK_REL W beat is accepted to the next holder's wake, h from holder to next holder. The next holder launches after the holder's grant, no other LOCK_ACQ of the lock is pending from the holder's grant to the next holder's wake, and the holder's LOCK_REL W beat is accepted at least 2(hN + hH) + 12 cycles after the next holder's LOCK_ACQ W beat, hN and hH from the next holder and the holder to the home. The writer's ACTIVE to the home is not on this path.

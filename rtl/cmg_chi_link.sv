@@ -7,6 +7,8 @@ module cmg_chi_link
     parameter type dat_flit_t = cmg_chi_dat_flit_t
 ) (
     input  logic      clk_i,
+    input  logic      rst_ni,
+    input  logic      clear_i,
     input  logic      chi_rst_ni,
     // inbound request channel
     input  logic      rxreq_flitpend_i,
@@ -83,8 +85,13 @@ module cmg_chi_link
   logic                                     rx_sactive_q;
 
   // link handshake pins
-  always_ff @(posedge clk_i or negedge chi_rst_ni) begin
-    if (!chi_rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_req_q     <= 1'b0;
+      tx_ack_q     <= 1'b0;
+      rx_sactive_q <= 1'b0;
+      tx_sactive_q <= 1'b0;
+    end else if (clear_i) begin
       rx_req_q     <= 1'b0;
       tx_ack_q     <= 1'b0;
       rx_sactive_q <= 1'b0;
@@ -131,8 +138,11 @@ module cmg_chi_link
     end
   end
 
-  always_ff @(posedge clk_i or negedge chi_rst_ni) begin
-    if (!chi_rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tx_req_q <= 1'b0;
+      rx_ack_q <= 1'b0;
+    end else if (clear_i) begin
       tx_req_q <= 1'b0;
       rx_ack_q <= 1'b0;
     end else begin
@@ -147,8 +157,10 @@ module cmg_chi_link
   // request credits come from tracker entries that the port has offered
   assign req_grant = pool_q != '0 && !req_hold_i;
 
-  always_ff @(posedge clk_i or negedge chi_rst_ni) begin
-    if (!chi_rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pool_q <= '0;
+    end else if (clear_i) begin
       pool_q <= '0;
     end else begin
       pool_q <= pool_q + ChiEntryCountW'(req_credit_i) + ChiEntryCountW'(req_return)
@@ -161,7 +173,8 @@ module cmg_chi_link
       .flit_t(req_flit_t)
   ) u_rx_req (
       .clk_i     (clk_i),
-      .rst_ni    (chi_rst_ni),
+      .rst_ni    (rst_ni),
+      .clear_i   (clear_i),
       .run_i     (rx_run),
       .grant_i   (req_grant),
       .issue_o   (req_issue),
@@ -180,7 +193,8 @@ module cmg_chi_link
       .flit_t(dat_flit_t)
   ) u_rx_dat (
       .clk_i     (clk_i),
-      .rst_ni    (chi_rst_ni),
+      .rst_ni    (rst_ni),
+      .clear_i   (clear_i),
       .run_i     (rx_run),
       .grant_i   (1'b1),
       .issue_o   (rx_dat_issue),
@@ -200,7 +214,8 @@ module cmg_chi_link
       .flit_t(rsp_flit_t)
   ) u_tx_rsp (
       .clk_i       (clk_i),
-      .rst_ni      (chi_rst_ni),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
       .run_i       (tx_run),
       .deactivate_i(tx_deactivate),
       .link_ack_i  (tx_link_active_ack_i),
@@ -218,7 +233,8 @@ module cmg_chi_link
       .flit_t(dat_flit_t)
   ) u_tx_dat (
       .clk_i       (clk_i),
-      .rst_ni      (chi_rst_ni),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
       .run_i       (tx_run),
       .deactivate_i(tx_deactivate),
       .link_ack_i  (tx_link_active_ack_i),
@@ -234,34 +250,36 @@ module cmg_chi_link
 
   // assertions
 `ifndef SYNTHESIS
+  // The partner is reset by chi_rst_ni at once, while the link is cleared a few edges later,
+  // so the checks are off from the fall of chi_rst_ni.
   logic [ChiEntryCountW:0] req_entries;
 
   assign req_entries = {1'b0, pool_q} + (ChiEntryCountW + 1)'(u_rx_req.credit_q);
 
   // Own outputs in the order of the combined state machines. Where one output must not move
   // before the other, both may move in the same cycle.
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) $rose(
+  assert property (@(posedge clk_i) disable iff (!chi_rst_ni || clear_i) $rose(
       rx_ack_q
   ) |-> tx_req_q || $past(
       tx_req_q
   ))
   else $error("RXLINKACTIVEACK rose before TXLINKACTIVEREQ");
 
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) $fell(
+  assert property (@(posedge clk_i) disable iff (!chi_rst_ni || clear_i) $fell(
       rx_ack_q
   ) |-> !tx_req_q || !$past(
       tx_req_q
   ))
   else $error("RXLINKACTIVEACK fell before TXLINKACTIVEREQ");
 
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) $rose(
+  assert property (@(posedge clk_i) disable iff (!chi_rst_ni || clear_i) $rose(
       tx_req_q
   ) |-> !rx_ack_q || !$past(
       rx_ack_q
   ))
   else $error("TXLINKACTIVEREQ rose before RXLINKACTIVEACK fell");
 
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) $fell(
+  assert property (@(posedge clk_i) disable iff (!chi_rst_ni || clear_i) $fell(
       tx_req_q
   ) |-> rx_ack_q || $past(
       rx_ack_q
@@ -269,14 +287,14 @@ module cmg_chi_link
   else $error("TXLINKACTIVEREQ fell before RXLINKACTIVEACK rose");
 
   // each link moves STOP, ACTIVATE, RUN, DEACTIVATE and back to STOP, one step at a time
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) rx_state != $past(
+  assert property (@(posedge clk_i) disable iff (!chi_rst_ni || clear_i) rx_state != $past(
       rx_state
   ) |-> rx_state == cmg_chi_link_next(
       $past(rx_state)
   ))
   else $error("receive link moved to %s out of turn", rx_state.name());
 
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) tx_state != $past(
+  assert property (@(posedge clk_i) disable iff (!chi_rst_ni || clear_i) tx_state != $past(
       tx_state
   ) |-> tx_state == cmg_chi_link_next(
       $past(tx_state)
@@ -284,29 +302,37 @@ module cmg_chi_link
   else $error("transmit link moved to %s out of turn", tx_state.name());
 
   // every credit home before STOP
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) $fell(rx_ack_q) |-> $past(rx_idle))
+  assert property (@(posedge clk_i) disable iff (!chi_rst_ni || clear_i) $fell(
+      rx_ack_q
+  ) |-> $past(
+      rx_idle
+  ))
   else $error("receive link stopped with credits out");
 
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) rx_state == LinkStop |-> rx_idle)
+  assert property (@(posedge clk_i) disable iff (!chi_rst_ni || clear_i)
+                   rx_state == LinkStop |-> rx_idle)
   else $error("receive link in STOP with credits out");
 
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni)
+  assert property (@(posedge clk_i) disable iff (!chi_rst_ni || clear_i)
                    tx_state == LinkStop |-> rsp_idle && tx_dat_idle)
   else $error("transmit link in STOP with credits held");
 
   // request credits only against tracker entries
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) req_entries <= (ChiEntryCountW + 1)'(
+  assert property (@(posedge clk_i) disable iff (!chi_rst_ni || clear_i)
+                   req_entries <= (ChiEntryCountW + 1)'(
       TrackerEntries
   ))
   else $error("more request credits and offered entries than tracker entries");
 
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) req_issue |-> pool_q != '0)
+  assert property (@(posedge clk_i) disable iff (!chi_rst_ni || clear_i) req_issue |-> pool_q != '0)
   else $error("request credit issued without an offered entry");
 
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) req_issue || rx_dat_issue |-> rx_run)
+  assert property (@(posedge clk_i) disable iff (!chi_rst_ni || clear_i)
+                   req_issue || rx_dat_issue |-> rx_run)
   else $error("receive credit issued outside RUN");
 
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) req_return || rx_dat_return |-> rx_ack_q)
+  assert property (@(posedge clk_i) disable iff (!chi_rst_ni || clear_i)
+                   req_return || rx_dat_return |-> rx_ack_q)
   else $error("credit returned to a stopped receive link");
 `endif
 

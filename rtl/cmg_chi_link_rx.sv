@@ -5,6 +5,7 @@ module cmg_chi_link_rx
 ) (
     input  logic  clk_i,
     input  logic  rst_ni,
+    input  logic  clear_i,
     input  logic  run_i,
     input  logic  grant_i,
     output logic  issue_o,
@@ -31,6 +32,8 @@ module cmg_chi_link_rx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flitv_q <= 1'b0;
+    end else if (clear_i) begin
+      flitv_q <= 1'b0;
     end else begin
       flitv_q <= flitv_i;
     end
@@ -48,6 +51,8 @@ module cmg_chi_link_rx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lcrdv_q <= 1'b0;
+    end else if (clear_i) begin
+      lcrdv_q <= 1'b0;
     end else begin
       lcrdv_q <= issue_o;
     end
@@ -58,6 +63,8 @@ module cmg_chi_link_rx
   // credits held by the transmitter, counted from the issue decision
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      credit_q <= '0;
+    end else if (clear_i) begin
       credit_q <= '0;
     end else if (issue_o && !flitv_q) begin
       credit_q <= credit_q + 1'b1;
@@ -77,20 +84,20 @@ module cmg_chi_link_rx
   // assertions
 `ifndef SYNTHESIS
   // a 4-bit count stays within 0 to 15 exactly when it never wraps
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
                    issue_o && !flitv_q |-> credit_q != MaxCredits)
   else $error("receive credit count above %0d", ChiMaxCredits);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flitv_q |-> credit_q != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) flitv_q |-> credit_q != '0)
   else $error("flit received without a credit");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o |-> run_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) issue_o |-> run_i)
   else $error("credit issued outside RUN");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> ready_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) valid_o |-> ready_i)
   else $error("credited flit refused by the port");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flitv_i |-> $past(flitpend_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) flitv_i |-> $past(flitpend_i))
   else $error("flit without FLITPEND in the cycle before");
 `endif
 

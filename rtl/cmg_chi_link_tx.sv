@@ -5,6 +5,7 @@ module cmg_chi_link_tx
 ) (
     input  logic  clk_i,
     input  logic  rst_ni,
+    input  logic  clear_i,
     input  logic  run_i,
     input  logic  deactivate_i,
     input  logic  link_ack_i,
@@ -32,6 +33,8 @@ module cmg_chi_link_tx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lcrdv_q <= 1'b0;
+    end else if (clear_i) begin
+      lcrdv_q <= 1'b0;
     end else begin
       lcrdv_q <= lcrdv_i;
     end
@@ -44,6 +47,8 @@ module cmg_chi_link_tx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      credit_q <= '0;
+    end else if (clear_i) begin
       credit_q <= '0;
     end else if (lcrdv_q && !send) begin
       credit_q <= credit_q + 1'b1;
@@ -59,6 +64,8 @@ module cmg_chi_link_tx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pend_q <= 1'b0;
+    end else if (clear_i) begin
+      pend_q <= 1'b0;
     end else begin
       pend_q <= link_ack_i;
     end
@@ -69,6 +76,8 @@ module cmg_chi_link_tx
   // output register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      flitv_q <= 1'b0;
+    end else if (clear_i) begin
       flitv_q <= 1'b0;
     end else begin
       flitv_q <= send;
@@ -87,25 +96,31 @@ module cmg_chi_link_tx
   // assertions
 `ifndef SYNTHESIS
   // a 4-bit count stays within 0 to 15 exactly when it never wraps
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lcrdv_q && !send |-> credit_q != MaxCredits)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   lcrdv_q && !send |-> credit_q != MaxCredits)
   else $error("credit received beyond %0d", ChiMaxCredits);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) send |-> credit_q != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) send |-> credit_q != '0)
   else $error("flit sent without a credit");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) send |-> pend_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) send |-> pend_q)
   else $error("flit sent without FLITPEND in the cycle before");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) deactivate_i && credit_q != '0 |-> send)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   deactivate_i && credit_q != '0 |-> send)
   else $error("credit kept in DEACTIVATE");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(run_i && deactivate_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) !(run_i && deactivate_i))
   else $error("transmit link in RUN and DEACTIVATE at once");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && !ready_o |=> valid_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   valid_i && !ready_o |=> valid_i)
   else $error("port withdrew a flit before it was taken");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && !ready_o |=> $stable(flit_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   valid_i && !ready_o |=> $stable(
+      flit_i
+  ))
   else $error("port changed a flit before it was taken");
 `endif
 

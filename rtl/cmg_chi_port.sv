@@ -10,7 +10,8 @@ module cmg_chi_port
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
-    input  logic                          chi_rst_ni,
+    input  logic                          joint_rst_ni,
+    input  logic                          clear_i,
     input  logic         [ChiNodeIdW-1:0] node_id_i,
     input  logic         [ ChiSliceW-1:0] slice_i,
     // link layer
@@ -42,9 +43,9 @@ module cmg_chi_port
     output logic                          error_o
 );
 
+  logic                                rst_synced;
   logic                                rst_active;
   logic                                init_done;
-  logic                                generation_rst_n;
   logic           [ChiGenerationW-1:0] generation_q;
   logic                                reset_seen_q;
   logic                                drain_q;
@@ -70,9 +71,9 @@ module cmg_chi_port
       .ResetValue(1'b1)
   ) u_rst_sync (
       .clk_i (clk_i),
-      .rst_ni(chi_rst_ni),
+      .rst_ni(joint_rst_ni),
       .d_i   (!rst_ni),
-      .q_o   (rst_active)
+      .q_o   (rst_synced)
   );
 
   cmg_sync #(
@@ -80,17 +81,17 @@ module cmg_chi_port
       .ResetValue(1'b0)
   ) u_init_sync (
       .clk_i (clk_i),
-      .rst_ni(chi_rst_ni),
+      .rst_ni(joint_rst_ni),
       .d_i   (init_done_i),
       .q_o   (init_done)
   );
 
-  // The generation survives either reset alone, so it is cleared only while both are low.
-  // rst_active reads high throughout chi_rst_ni, which advances it once for that reset too.
-  assign generation_rst_n = rst_ni || chi_rst_ni;
+  // The clear of the port counts as a subsystem reset here, so that the generation advances
+  // once for either kind of reset. The generation itself survives either reset alone.
+  assign rst_active = rst_synced || clear_i;
 
-  always_ff @(posedge clk_i or negedge generation_rst_n) begin
-    if (!generation_rst_n) begin
+  always_ff @(posedge clk_i or negedge joint_rst_ni) begin
+    if (!joint_rst_ni) begin
       generation_q <= '0;
       reset_seen_q <= 1'b1;
     end else begin
@@ -102,8 +103,10 @@ module cmg_chi_port
   end
 
   // no credit until the AMO unit holds no operation from before chi_rst_ni
-  always_ff @(posedge clk_i or negedge chi_rst_ni) begin
-    if (!chi_rst_ni) begin
+  always_ff @(posedge clk_i or negedge joint_rst_ni) begin
+    if (!joint_rst_ni) begin
+      drain_q <= 1'b1;
+    end else if (clear_i) begin
       drain_q <= 1'b1;
     end else if (amo_idle_i) begin
       drain_q <= 1'b0;
@@ -127,7 +130,8 @@ module cmg_chi_port
       .ans_t     (ans_t)
   ) u_tracker (
       .clk_i              (clk_i),
-      .rst_ni             (chi_rst_ni),
+      .rst_ni             (joint_rst_ni),
+      .clear_i            (clear_i),
       .kill_i             (rst_active),
       .init_done_i        (init_done),
       .generation_i       (generation_q),
@@ -164,7 +168,8 @@ module cmg_chi_port
       .dat_flit_t(dat_flit_t)
   ) u_respond (
       .clk_i              (clk_i),
-      .rst_ni             (chi_rst_ni),
+      .rst_ni             (joint_rst_ni),
+      .clear_i            (clear_i),
       .node_id_i          (node_id_i),
       .alloc_i            (req_valid_i),
       .alloc_entry_i      (alloc_entry),
@@ -194,11 +199,23 @@ module cmg_chi_port
 
   // assertions
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) req_valid_i |-> free_count != '0)
+  assert property (@(posedge clk_i) disable iff (!joint_rst_ni || clear_i)
+                   req_valid_i |-> free_count != '0)
   else $error("request arrived with every tracker entry in use");
 
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) sactive_o || !owed_o)
+  assert property (@(posedge clk_i) disable iff (!joint_rst_ni || clear_i) sactive_o || !owed_o)
   else $error("responses owed with TXSACTIVE low");
+
+  // the drain level comes from the AMO unit's reset domain
+  realtime edge_time;
+
+  always @(posedge clk_i) edge_time <= $realtime;
+
+  always @(amo_idle_i) begin
+    if (joint_rst_ni && $realtime != edge_time) begin
+      $error("AMO idle level changed between clock edges");
+    end
+  end
 `endif
 
 endmodule

@@ -7,6 +7,7 @@ module cmg_chi_port_respond
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
+    input  logic                            clear_i,
     input  logic           [ChiNodeIdW-1:0] node_id_i,
     // tracker
     input  logic                            alloc_i,
@@ -90,7 +91,7 @@ module cmg_chi_port_respond
   ) u_early (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
+      .flush_i    (clear_i),
       .in_valid_i (alloc_i && alloc_entry_i.early),
       .in_ready_o (room[0]),
       .in_data_i  (alloc_index_i),
@@ -106,7 +107,7 @@ module cmg_chi_port_respond
   ) u_late (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
+      .flush_i    (clear_i),
       .in_valid_i (late_push),
       .in_ready_o (room[1]),
       .in_data_i  ('{entry: done_i.entry, resp_err: done_i.resp_err, report: done_i.report}),
@@ -122,7 +123,7 @@ module cmg_chi_port_respond
   ) u_data (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
+      .flush_i    (clear_i),
       .in_valid_i (data_push),
       .in_ready_o (room[2]),
       .in_data_i  (done_i),
@@ -161,6 +162,11 @@ module cmg_chi_port_respond
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      presented_q <= 1'b0;
+      pick_late_q <= 1'b0;
+      turn_late_q <= 1'b0;
+      late_sent_q <= '0;
+    end else if (clear_i) begin
       presented_q <= 1'b0;
       pick_late_q <= 1'b0;
       turn_late_q <= 1'b0;
@@ -221,6 +227,8 @@ module cmg_chi_port_respond
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       data_index_q <= 1'b0;
+    end else if (clear_i) begin
+      data_index_q <= 1'b0;
     end else if (dat_taken) begin
       data_index_q <= !data_last;
     end
@@ -280,6 +288,9 @@ module cmg_chi_port_respond
     if (!rst_ni) begin
       error_o <= 1'b0;
       error_backlog_q <= '0;
+    end else if (clear_i) begin
+      error_o <= 1'b0;
+      error_backlog_q <= '0;
     end else begin
       error_o <= errors_due != '0;
       error_backlog_q <= errors_due - ChiEntryCountW'(errors_due != '0);
@@ -295,6 +306,8 @@ module cmg_chi_port_respond
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       completing_q <= '0;
+    end else if (clear_i) begin
+      completing_q <= '0;
     end else begin
       for (int entry = 0; entry < Entries; entry++) begin
         if (late_pop && late_head.entry == index_t'(entry) ||
@@ -308,43 +321,45 @@ module cmg_chi_port_respond
     end
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) errors_due >= error_backlog_q &&
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   errors_due >= error_backlog_q &&
                    error_backlog_q <= ChiEntryCountW'(Entries))
   else $error("CHI error backlog of %0d strobes overflowed", error_backlog_q);
 
   // Each queue is as deep as the tracker, so it may fill while the link withholds
   // credits. Only a push into a full queue or a pop from an empty one is a fault.
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i && alloc_entry_i.early |-> room[0])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   alloc_i && alloc_entry_i.early |-> room[0])
   else $error("DBIDResp or ReadReceipt of entry %0d pushed into a full queue", alloc_index_i);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) late_push |-> room[1])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) late_push |-> room[1])
   else $error("completion of entry %0d pushed into a full TXRSP queue", done_i.entry);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) data_push |-> room[2])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) data_push |-> room[2])
   else $error("completion of entry %0d pushed into a full TXDAT queue", done_i.entry);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
                    (!early_pop || early_valid) && (!late_pop || late_queued) &&
                    (!data_pop || data_queued))
   else $error("response queue popped while empty");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
                    done_valid_i |-> !completing_q[done_i.entry])
   else $error("second completion for entry %0d", done_i.entry);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
                    rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(
       rsp_o
   ))
   else $error("TXRSP flit changed before the link took it");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
                    tx_dat_valid_o && !tx_dat_ready_i |=> tx_dat_valid_o && $stable(
       tx_dat_o
   ))
   else $error("TXDAT flit changed before the link took it");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
                    late_pop |-> !early_owed_i[late_head.entry])
   else $error("completion of entry %0d sent before its DBIDResp or ReadReceipt", late_head.entry);
 `endif

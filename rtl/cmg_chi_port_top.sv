@@ -11,6 +11,7 @@ module cmg_chi_port_top
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic                          chi_rst_ni,
+    input  logic                          chi_run_i,
     input  logic         [ChiNodeIdW-1:0] chi_node_id_i,
     input  logic         [ ChiSliceW-1:0] slice_i,
     // CHI pins
@@ -50,6 +51,20 @@ module cmg_chi_port_top
     output logic                          chi_err_o
 );
 
+  // assertions below disable on the joint reset, which Verilator counts as a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  logic         joint_rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+  logic         clear;
+  logic         rxreq_lcrdv;
+  logic         rxdat_lcrdv;
+  logic         txrsp_flitpend;
+  logic         txrsp_flitv;
+  logic         txdat_flitpend;
+  logic         txdat_flitv;
+  logic         rx_link_active_ack;
+  logic         tx_link_active_req;
+  logic         tx_sactive;
   logic         req_valid;
   req_flit_t    req;
   logic         req_credit;
@@ -67,6 +82,11 @@ module cmg_chi_port_top
   logic         log_valid;
   cmg_chi_log_t log;
 
+  // The port's state is reset asynchronously only while both domains are in reset, and is
+  // otherwise cleared at a clock edge, so that the AMO side never sees it change between edges.
+  assign joint_rst_n = rst_ni || chi_rst_ni;
+  assign clear = !chi_run_i;
+
   cmg_chi_link #(
       .Entries   (Cfg.chi_entries),
       .req_flit_t(req_flit_t),
@@ -74,29 +94,31 @@ module cmg_chi_port_top
       .dat_flit_t(dat_flit_t)
   ) u_link (
       .clk_i               (clk_i),
+      .rst_ni              (joint_rst_n),
+      .clear_i             (clear),
       .chi_rst_ni          (chi_rst_ni),
       .rxreq_flitpend_i    (chi_rxreq_flitpend_i),
       .rxreq_flitv_i       (chi_rxreq_flitv_i),
       .rxreq_flit_i        (chi_rxreq_flit_i),
-      .rxreq_lcrdv_o       (chi_rxreq_lcrdv_o),
+      .rxreq_lcrdv_o       (rxreq_lcrdv),
       .rxdat_flitpend_i    (chi_rxdat_flitpend_i),
       .rxdat_flitv_i       (chi_rxdat_flitv_i),
       .rxdat_flit_i        (chi_rxdat_flit_i),
-      .rxdat_lcrdv_o       (chi_rxdat_lcrdv_o),
-      .txrsp_flitpend_o    (chi_txrsp_flitpend_o),
-      .txrsp_flitv_o       (chi_txrsp_flitv_o),
+      .rxdat_lcrdv_o       (rxdat_lcrdv),
+      .txrsp_flitpend_o    (txrsp_flitpend),
+      .txrsp_flitv_o       (txrsp_flitv),
       .txrsp_flit_o        (chi_txrsp_flit_o),
       .txrsp_lcrdv_i       (chi_txrsp_lcrdv_i),
-      .txdat_flitpend_o    (chi_txdat_flitpend_o),
-      .txdat_flitv_o       (chi_txdat_flitv_o),
+      .txdat_flitpend_o    (txdat_flitpend),
+      .txdat_flitv_o       (txdat_flitv),
       .txdat_flit_o        (chi_txdat_flit_o),
       .txdat_lcrdv_i       (chi_txdat_lcrdv_i),
       .rx_link_active_req_i(chi_rxlinkactivereq_i),
-      .rx_link_active_ack_o(chi_rxlinkactiveack_o),
-      .tx_link_active_req_o(chi_txlinkactivereq_o),
+      .rx_link_active_ack_o(rx_link_active_ack),
+      .tx_link_active_req_o(tx_link_active_req),
       .tx_link_active_ack_i(chi_txlinkactiveack_i),
       .rx_sactive_i        (chi_rxsactive_i),
-      .tx_sactive_o        (chi_txsactive_o),
+      .tx_sactive_o        (tx_sactive),
       .req_valid_o         (req_valid),
       .req_ready_i         (1'b1),
       .req_o               (req),
@@ -129,7 +151,8 @@ module cmg_chi_port_top
   ) u_port (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .chi_rst_ni    (chi_rst_ni),
+      .joint_rst_ni  (joint_rst_n),
+      .clear_i       (clear),
       .node_id_i     (chi_node_id_i),
       .slice_i       (slice_i),
       .req_valid_i   (req_valid),
@@ -160,8 +183,10 @@ module cmg_chi_port_top
 
   // The error record is registered here, because its valid comes from an AMO answer through
   // the tracker's decide logic and would leave no time for the slice's error funnel.
-  always_ff @(posedge clk_i or negedge chi_rst_ni) begin
-    if (!chi_rst_ni) begin
+  always_ff @(posedge clk_i or negedge joint_rst_n) begin
+    if (!joint_rst_n) begin
+      log_valid_o <= 1'b0;
+    end else if (clear) begin
       log_valid_o <= 1'b0;
     end else begin
       log_valid_o <= log_valid;
@@ -174,17 +199,29 @@ module cmg_chi_port_top
     end
   end
 
+  // control pins, low at once with chi_rst_ni
+  assign chi_rxreq_lcrdv_o     = rxreq_lcrdv && chi_rst_ni;
+  assign chi_rxdat_lcrdv_o     = rxdat_lcrdv && chi_rst_ni;
+  assign chi_txrsp_flitpend_o  = txrsp_flitpend && chi_rst_ni;
+  assign chi_txrsp_flitv_o     = txrsp_flitv && chi_rst_ni;
+  assign chi_txdat_flitpend_o  = txdat_flitpend && chi_rst_ni;
+  assign chi_txdat_flitv_o     = txdat_flitv && chi_rst_ni;
+  assign chi_rxlinkactiveack_o = rx_link_active_ack && chi_rst_ni;
+  assign chi_txlinkactivereq_o = tx_link_active_req && chi_rst_ni;
+  assign chi_txsactive_o       = tx_sactive && chi_rst_ni;
+
   // assertions
 `ifndef SYNTHESIS
   logic [ChiEntryCountW:0] credited;
 
   assign credited = {1'b0, u_link.pool_q} + (ChiEntryCountW + 1)'(u_link.u_rx_req.credit_q);
 
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) credited <= {1'b0, u_port.free_count})
+  assert property (@(posedge clk_i) disable iff (!chi_rst_ni || !chi_run_i)
+                   credited <= {1'b0, u_port.free_count})
   else
     $error("%0d REQ credits offered or out against %0d free entries", credited, u_port.free_count);
 
-  assert property (@(posedge clk_i) disable iff (!chi_rst_ni) $past(
+  assert property (@(posedge clk_i) disable iff (!chi_rst_ni || !chi_run_i) $past(
       req_hold
   ) |-> !chi_rxreq_lcrdv_o)
   else $error("REQ credit sent while the port holds credits");

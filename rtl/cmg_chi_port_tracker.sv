@@ -9,6 +9,7 @@ module cmg_chi_port_tracker
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
+    input  logic                                clear_i,
     // port state
     input  logic                                kill_i,
     input  logic                                init_done_i,
@@ -149,6 +150,9 @@ module cmg_chi_port_tracker
     if (!rst_ni) begin
       alloc_index_q <= '0;
       credit_q <= 1'b0;
+    end else if (clear_i) begin
+      alloc_index_q <= '0;
+      credit_q <= 1'b0;
     end else begin
       alloc_index_q <= alloc_next;
       credit_q <= offer;
@@ -194,7 +198,7 @@ module cmg_chi_port_tracker
   ) u_order (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
+      .flush_i    (clear_i),
       .in_valid_i (alloc_i),
       .in_ready_o (order_room),
       .in_data_i  (alloc_index_q),
@@ -279,6 +283,9 @@ module cmg_chi_port_tracker
     if (!rst_ni) begin
       amo_valid_q <= 1'b0;
       amo_q <= '0;
+    end else if (clear_i) begin
+      amo_valid_q <= 1'b0;
+      amo_q <= '0;
     end else if (kill_i) begin
       amo_valid_q <= 1'b0;
     end else if (head_pop && head_execute) begin
@@ -295,7 +302,7 @@ module cmg_chi_port_tracker
   // answers by entry and generation
   assign ans_index = ans_i.tag[ChiEntryW-1:0];
   assign ans_take = ans_valid_i && ans_i.tag[AmoTagW-1-:ChiGenerationW] == generation_i &&
-      awaiting_q[ans_index] && !killed_q[ans_index];
+      awaiting_q[ans_index] && !killed_q[ans_index] && !kill_i;
 
   // killed entries that were issued complete without their answer
   always_comb begin
@@ -383,6 +390,16 @@ module cmg_chi_port_tracker
       early_owed_q <= '0;
       flits_seen_q <= '0;
       entry_q <= '0;
+    end else if (clear_i) begin
+      valid_q <= '0;
+      offered_q <= '0;
+      killed_q <= '0;
+      awaiting_q <= '0;
+      poisoned_q <= '0;
+      cancelled_q <= '0;
+      early_owed_q <= '0;
+      flits_seen_q <= '0;
+      entry_q <= '0;
     end else begin
       valid_q   <= valid_d;
       offered_q <= offered_d;
@@ -453,6 +470,9 @@ module cmg_chi_port_tracker
     if (!rst_ni) begin
       arrivals_q <= '0;
       issued_q   <= '0;
+    end else if (clear_i) begin
+      arrivals_q <= '0;
+      issued_q   <= '0;
     end else begin
       if (alloc_i) begin
         arrival_q[alloc_index_q] <= arrivals_q;
@@ -464,42 +484,55 @@ module cmg_chi_port_tracker
     end
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> order_room)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) alloc_i |-> order_room)
   else $error("order queue full");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) head_pop |-> arrival_q[head] == issued_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   head_pop |-> arrival_q[head] == issued_q)
   else $error("entry %0d passed the issue point out of request order", head);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
                    alloc_i |-> !valid_q[alloc_index_q] && offered_q[alloc_index_q])
   else $error("request allocated to entry %0d, which is not free and offered", alloc_index_q);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
                    ans_take |-> awaiting_q[ans_index] && valid_q[ans_index])
   else $error("answer taken for entry %0d, which waits for none", ans_index);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
                    dat_valid_i |-> valid_q[dat_index] &&
                    flits_seen_q[dat_index] != dat_entry.flits_due)
   else $error("data flit for entry %0d, which expects none", dat_index);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> alloc_found || $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   alloc_i |-> alloc_found || $past(
       alloc_found
   ))
   else $error("request arrived with no offered free entry");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
                    amo_valid_q && !amo_taken && !kill_i |=> amo_valid_q && $stable(
       amo_q
   ))
   else $error("issue register changed before it was taken");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) $countones(
       offered_q & ~valid_q
   ) <= $countones(
       ~valid_q
   ))
   else $error("more entries offered than free");
+
+  // inputs from the AMO unit's reset domain
+  realtime edge_time;
+
+  always @(posedge clk_i) edge_time <= $realtime;
+
+  always @(amo_ready_i or ans_valid_i or ans_i) begin
+    if (rst_ni && $realtime != edge_time) begin
+      $error("AMO ready or answer changed between clock edges");
+    end
+  end
 `endif
 
 endmodule

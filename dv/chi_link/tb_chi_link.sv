@@ -29,8 +29,10 @@ module tb_chi_link;
     $fatal(1, "TEST FAILED: %s", reason);
   endfunction
 
-  // device under test
+  // device under test, cleared while chi_rst_n is low and also reset asynchronously by
+  // joint_rst_n for a reset of both domains
   logic              chi_rst_n;
+  logic              joint_rst_n;
   logic              rxreq_flitpend;
   logic              rxreq_flitv;
   cmg_chi_req_flit_t rxreq_flit;
@@ -75,6 +77,8 @@ module tb_chi_link;
       .dat_flit_t(cmg_chi_dat_flit_t)
   ) u_dut (
       .clk_i               (clk),
+      .rst_ni              (joint_rst_n),
+      .clear_i             (!chi_rst_n),
       .chi_rst_ni          (chi_rst_n),
       .rxreq_flitpend_i    (rxreq_flitpend),
       .rxreq_flitv_i       (rxreq_flitv),
@@ -134,6 +138,7 @@ module tb_chi_link;
   int hold_percent;  // chance per cycle that the port holds request credits
   int present_percent;  // chance per cycle that the port presents a queued flit
   int reset_cycles;  // a reset of this many cycles is started at the next edge
+  bit reset_joint;  // that reset is asynchronous, else a clear at the edges
 
   // partner state
   cmg_chi_req_flit_t partner_req_queue[$];
@@ -176,6 +181,7 @@ module tb_chi_link;
   longint port_activations;
   longint resets;
   bit reset_first_cycle;
+  bit reset_clearing;
 
   // stimulus
 
@@ -636,22 +642,32 @@ module tb_chi_link;
 
   // One process runs the partner, the port and the reset, so that their order at an edge
   // is fixed. A reset starts at an edge and ends at an edge, and the cycle after it ends
-  // carries an activation request from the partner and a response at the port.
+  // carries an activation request from the partner and a response at the port. A clear
+  // takes effect at the edge after it starts, so it lasts a cycle longer and its first
+  // cycle is not checked.
   int reset_left;
 
   always @(posedge clk) begin
     if (reset_cycles != 0) begin
       chi_rst_n <= 1'b0;
-      reset_left   = reset_cycles;
+      if (reset_joint) begin
+        joint_rst_n <= 1'b0;
+      end
+      reset_clearing = !reset_joint;
+      reset_left = reset_joint ? reset_cycles : reset_cycles + 1;
       reset_cycles = 0;
       clear_models();
       drive_idle();
       resets++;
     end else if (reset_left != 0) begin
-      check_in_reset();
+      if (!reset_clearing) begin
+        check_in_reset();
+      end
+      reset_clearing = 1'b0;
       reset_left--;
       if (reset_left == 0) begin
-        chi_rst_n <= 1'b1;
+        chi_rst_n   <= 1'b1;
+        joint_rst_n <= 1'b1;
         port_rsp_queue.push_back(random_rsp());
         rsp_valid <= 1'b1;
         rsp_flit <= port_rsp_queue[0];
@@ -870,8 +886,9 @@ module tb_chi_link;
     end
   endtask
 
-  task automatic start_reset(int cycles);
+  task automatic start_reset(int cycles, bit joint = chance(50));
     @(negedge clk);
+    reset_joint  = joint;
     reset_cycles = cycles;
     @(negedge clk);
     while (reset_left != 0) begin
@@ -1030,7 +1047,9 @@ module tb_chi_link;
     reset_cycles = 0;
     reset_left = 0;
     chi_rst_n = 1'b0;
+    joint_rst_n = 1'b0;
     reset_first_cycle = 1'b0;
+    reset_clearing = 1'b0;
     req_received = 0;
     rx_dat_received = 0;
     rsp_received = 0;
@@ -1043,7 +1062,7 @@ module tb_chi_link;
     clear_models();
     $display("- test %s seed %0d", test_name, seed);
 
-    start_reset(3);
+    start_reset(3, 1'b1);
     resets = 0;
     case (test_name)
       "chi_link_basic": test_basic();

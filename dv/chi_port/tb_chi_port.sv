@@ -61,8 +61,15 @@ module tb_chi_port;
   cmg_chi_pkg::cmg_chi_log_t log_record;
   logic chi_err;
 
-  // the subsystem reset reaches the slice through the top level's synchronizer
+  // The resets reach the slice as in the top level. Each pin is synchronized on both edges,
+  // and only the joint reset of the pins clears those synchronizers at once. The port's
+  // chi_rst_ni falls with its pin and rises with chi_run.
   logic sys_rst_n;
+  logic pin_joint_rst_n;
+  logic run;
+  logic chi_run;
+  logic port_chi_rst_n;
+  logic slice_joint_rst_n;
 
   cmg_rst_sync #(
       .Stages(2)
@@ -71,6 +78,31 @@ module tb_chi_port;
       .rst_ni(rst_n),
       .rst_no(sys_rst_n)
   );
+
+  assign pin_joint_rst_n = rst_n || chi_rst_n;
+
+  cmg_sync #(
+      .Stages    (2),
+      .ResetValue(1'b0)
+  ) u_run_sync (
+      .clk_i (clk),
+      .rst_ni(pin_joint_rst_n),
+      .d_i   (rst_n),
+      .q_o   (run)
+  );
+
+  cmg_sync #(
+      .Stages    (2),
+      .ResetValue(1'b0)
+  ) u_chi_run_sync (
+      .clk_i (clk),
+      .rst_ni(pin_joint_rst_n),
+      .d_i   (chi_rst_n),
+      .q_o   (chi_run)
+  );
+
+  assign port_chi_rst_n = chi_run && chi_rst_n;
+  assign slice_joint_rst_n = sys_rst_n || port_chi_rst_n;
 
   cmg_chi_partner u_partner (
       .clk_i(clk),
@@ -102,7 +134,8 @@ module tb_chi_port;
   cmg_chi_port_top u_dut (
       .clk_i                (clk),
       .rst_ni               (sys_rst_n),
-      .chi_rst_ni           (chi_rst_n),
+      .chi_rst_ni           (port_chi_rst_n),
+      .chi_run_i            (chi_run),
       .chi_node_id_i        (11'h020),
       .slice_i              (Slice),
       .chi_rxreq_flitpend_i (req_pend),
@@ -158,7 +191,8 @@ module tb_chi_port;
   always @(posedge clk) now++;
 
   // AMO unit model: every operation executes at the word when accepted, in accept order,
-  // and answers after a fixed latency
+  // and answers after a fixed latency. Like the slice's AMO unit, it takes the asynchronous
+  // reset only with the port and is cleared at the edges while run is low.
 
   typedef struct {
     cmg_chi_pkg::cmg_chi_ans_t answer;
@@ -231,15 +265,21 @@ module tb_chi_port;
 
   assign amo_ready = !stall && init_done;
 
-  always @(posedge clk or negedge sys_rst_n) begin
-    if (!sys_rst_n) begin
-      answers.delete();
-      words.delete();
-      ans_valid <= 1'b0;
-      ans <= '0;
-      amo_idle <= 1'b1;
-      init_done <= 1'b0;
-      zeroing = ZeroingCycles;
+  task automatic clear_amo_unit();
+    answers.delete();
+    words.delete();
+    ans_valid <= 1'b0;
+    ans <= '0;
+    amo_idle <= 1'b1;
+    init_done <= 1'b0;
+    zeroing = ZeroingCycles;
+  endtask
+
+  always @(posedge clk or negedge slice_joint_rst_n) begin
+    if (!slice_joint_rst_n) begin
+      clear_amo_unit();
+    end else if (!run) begin
+      clear_amo_unit();
     end else begin
       if (zeroing != 0) zeroing--;
       init_done <= zeroing == 0;
@@ -284,6 +324,17 @@ module tb_chi_port;
         void'(answers.pop_front());
       end
       amo_idle <= answers.size() == 0 && !(amo_valid && amo_ready);
+    end
+  end
+
+  // the port's outputs to the slice change only at a clock edge, as its inputs from there
+  realtime edge_time;
+
+  always @(posedge clk) edge_time <= $realtime;
+
+  always @(amo_valid or amo or log_valid or log_record or chi_err) begin
+    if (slice_joint_rst_n && $realtime != edge_time) begin
+      fail("port output to the slice changed between clock edges");
     end
   end
 
@@ -1094,6 +1145,93 @@ module tb_chi_port;
              request_cycle, ack_cycle);
   endtask
 
+  // An operation waits in the issue register, behind an earlier one whose answer is held
+  // or, with answer set, presented at the edge before the reset. Returns between edges.
+  task automatic hold_issue(output int unsigned answered, output int unsigned waiting,
+                            input bit either, input bit answer);
+    chi_request_t request;
+    answers_hold = 1'b1;
+    request = u_partner.atomic_request(ReqAtomicLoad | AtomicAdd, new_txn_id(), address(256), Size8,
+                                       1'b0, 64'h11);
+    answered = u_partner.start(request);
+    predict(answered, request, 1'b0, either);
+    `WAIT_FOR("first operation accepted", 200, amo_accepted == 1)
+    stall_percent = 100;
+    cycles(2);
+    request =
+        u_partner.atomic_request(ReqAtomicSwap, new_txn_id(), address(264), Size8, 1'b0, 64'h22);
+    waiting = u_partner.start(request);
+    `WAIT_FOR("second operation in the issue register", 200, amo_valid)
+    cycles(AnswerLatency);
+    @(negedge clk);
+    answers_hold = !answer;
+    @(posedge clk);
+    #3;
+    if (ans_valid != answer || !amo_valid) fail("answer or waiting operation missing at the reset");
+  endtask
+
+  // rst_ni alone between two edges: the waiting operation completes with NDERR without
+  // executing, and the answered one either completes or ends with NDERR
+  task automatic test_rst_edge();
+    int unsigned answered;
+    int unsigned waiting;
+    logic [1:0] error;
+    hold_issue(answered, waiting, 1'b1, 1'b1);
+    rst_n = 1'b0;
+    cycles(4);
+    #2;
+    rst_n = 1'b1;
+    stall_percent = 0;
+    tickets.push_back(answered);
+    expected_value[waiting]  = '0;
+    expected_error[waiting]  = RespErrNonData;
+    expected_either[waiting] = 1'b0;
+    returns_value[waiting]   = 1'b0;
+    tickets.push_back(waiting);
+    check_all();
+    error = u_partner.completion_error(answered);
+    if (error == RespErrOk && u_partner.returned_value(answered) !== 64'h0)
+      fail("operation answered across rst_ni returned a wrong value");
+    if (amo_accepted != 1) fail("operation in the issue register executed across rst_ni");
+    $display("rst_ni: answered operation completed with RespErr %0d", error);
+    bring_up();
+
+    // the zeroing has cleared every word
+    memory.delete();
+    void'(submit(u_partner.read_request(new_txn_id(), address(256), Size8)));
+    void'(submit(
+        u_partner.atomic_request(
+            ReqAtomicLoad | AtomicAdd, new_txn_id(), address(264), Size8, 1'b0, 64'h5)
+    ));
+    check_all();
+    check_memory();
+  endtask
+
+  // chi_rst_ni alone between two edges: the partner's transactions end, the operation in
+  // the AMO unit still executes and its late answer is dropped, and the one in the issue
+  // register never executes
+  task automatic test_chi_rst_edge();
+    int unsigned answered;
+    int unsigned waiting;
+    hold_issue(answered, waiting, 1'b0, 1'b0);
+    chi_rst_n = 1'b0;
+    cycles(4);
+    #2;
+    chi_rst_n = 1'b1;
+    tickets.delete();
+    if (!u_partner.records[answered].aborted || !u_partner.records[waiting].aborted)
+      fail("transaction survived chi_rst_ni at the partner");
+    stall_percent = 0;
+    cycles(20);
+    answers_hold = 1'b0;
+    `WAIT_FOR("AMO unit drained", 200, amo_idle)
+    void'(submit(u_partner.read_request(new_txn_id(), address(256), Size8)));
+    void'(submit(u_partner.read_request(new_txn_id(), address(264), Size8)));
+    check_all();
+    check_memory();
+    if (amo_accepted != 3) fail("operation in the issue register executed across chi_rst_ni");
+  endtask
+
   // streams of operations on distinct words, measured from the first REQ flit to the last
   // completion
   task automatic stream(string name, bit write, int unsigned count, real bound);
@@ -1178,6 +1316,8 @@ module tb_chi_port;
       "drain": test_drain();
       "rst": test_rst();
       "chi_rst": test_chi_rst();
+      "rst_edge": test_rst_edge();
+      "chi_rst_edge": test_chi_rst_edge();
       "random": test_random();
       "throughput": test_throughput();
       default: fail($sformatf("unknown test %s", test_name));

@@ -3,6 +3,8 @@ module chi_link_formal
 (
     input logic              clk_i,
     input logic              rst_ni,
+    // both sides cleared at an edge
+    input logic              clear_i,
     // partner choices
     input logic              partner_link_move_i,
     input logic              partner_ack_move_i,
@@ -82,6 +84,8 @@ module chi_link_formal
       .dat_flit_t(cmg_chi_dat_flit_t)
   ) u_link (
       .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .clear_i             (clear_i),
       .chi_rst_ni          (rst_ni),
       .rxreq_flitpend_i    (1'b1),
       .rxreq_flitv_i       (partner_req_v_q),
@@ -161,6 +165,17 @@ module chi_link_formal
       partner_dat_credits_q <= '0;
       partner_rsp_out_q     <= '0;
       partner_dat_out_q     <= '0;
+    end else if (clear_i) begin
+      partner_link_req_q    <= 1'b0;
+      partner_ack_q         <= 1'b0;
+      partner_req_v_q       <= 1'b0;
+      partner_dat_v_q       <= 1'b0;
+      partner_rsp_lcrdv_q   <= 1'b0;
+      partner_dat_lcrdv_q   <= 1'b0;
+      partner_req_credits_q <= '0;
+      partner_dat_credits_q <= '0;
+      partner_rsp_out_q     <= '0;
+      partner_dat_out_q     <= '0;
     end else begin
       if (!partner_link_req_q && !rx_link_ack && !partner_ack_q && partner_link_move_i) begin
         partner_link_req_q <= 1'b1;
@@ -224,6 +239,11 @@ module chi_link_formal
       busy_entries_q   <= '0;
       port_rsp_valid_q <= 1'b0;
       port_dat_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      free_entries_q   <= TrackerEntries;
+      busy_entries_q   <= '0;
+      port_rsp_valid_q <= 1'b0;
+      port_dat_valid_q <= 1'b0;
     end else begin
       free_entries_q <= free_entries_q - CountW'(req_credit) + CountW'(port_release);
       busy_entries_q <= busy_entries_q + CountW'(req_valid) - CountW'(port_release);
@@ -261,6 +281,11 @@ module chi_link_formal
       rx_dat_sent_q  <= 1'b0;
       tx_rsp_taken_q <= 1'b0;
       tx_dat_taken_q <= 1'b0;
+    end else if (clear_i) begin
+      rx_req_sent_q  <= 1'b0;
+      rx_dat_sent_q  <= 1'b0;
+      tx_rsp_taken_q <= 1'b0;
+      tx_dat_taken_q <= 1'b0;
     end else begin
       rx_req_sent_q  <= partner_req_v_q && partner_req_flit_q.opcode != '0;
       rx_dat_sent_q  <= partner_dat_v_q && partner_dat_flit_q.opcode != '0;
@@ -284,6 +309,11 @@ module chi_link_formal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      tx_link_req_q <= 1'b0;
+      rx_link_ack_q <= 1'b0;
+      rx_state_q    <= LinkStop;
+      tx_state_q    <= LinkStop;
+    end else if (clear_i) begin
       tx_link_req_q <= 1'b0;
       rx_link_ack_q <= 1'b0;
       rx_state_q    <= LinkStop;

@@ -6,6 +6,7 @@ module cmg_amo_unit #(
 ) (
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
+    input  logic                                              run_i,
     input  logic                      [cmg_pkg::SliceIdW-1:0] slice_id_i,
     input  cmg_pkg::cmg_node_t                                node_i,
     input  logic                                              req_valid_i,
@@ -117,6 +118,10 @@ module cmg_amo_unit #(
       sweep_active_q <= 1'b1;
       sweep_row_q <= '0;
       init_done_q <= 1'b0;
+    end else if (!run_i) begin
+      sweep_active_q <= 1'b1;
+      sweep_row_q <= '0;
+      init_done_q <= 1'b0;
     end else if (sweep_active_q) begin
       sweep_row_q <= sweep_row_q + 1'b1;
       if (sweep_row_q == SweepW'(SweepRows - 1)) begin
@@ -180,6 +185,8 @@ module cmg_amo_unit #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+    end else if (!run_i) begin
       hold_valid_q <= 1'b0;
     end else begin
       hold_valid_q <= same_word_ahead;
@@ -282,6 +289,9 @@ module cmg_amo_unit #(
     if (!rst_ni) begin
       s1_valid_q  <= 1'b0;
       s1_select_q <= '0;
+    end else if (!run_i) begin
+      s1_valid_q  <= 1'b0;
+      s1_select_q <= '0;
     end else begin
       s1_valid_q  <= issue;
       s1_select_q <= issue ? s0_select : '0;
@@ -335,6 +345,8 @@ module cmg_amo_unit #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else if (!run_i) begin
       s2_valid_q <= 1'b0;
     end else begin
       s2_valid_q <= s1_valid_q;
@@ -402,6 +414,9 @@ module cmg_amo_unit #(
     if (!rst_ni) begin
       inject_used_q <= 1'b0;
       ecc_used_q <= 1'b0;
+    end else if (!run_i) begin
+      inject_used_q <= 1'b0;
+      ecc_used_q <= 1'b0;
     end else begin
       ecc_used_q <= inject;
       if (!csr_cfg_i.ecc_arm) begin
@@ -442,6 +457,8 @@ module cmg_amo_unit #(
   // encode stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      s3_valid_q <= 1'b0;
+    end else if (!run_i) begin
       s3_valid_q <= 1'b0;
     end else begin
       s3_valid_q <= s2_memory;
@@ -487,6 +504,9 @@ module cmg_amo_unit #(
   // write stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      s4_valid_q <= 1'b0;
+      written_valid_q <= 1'b0;
+    end else if (!run_i) begin
       s4_valid_q <= 1'b0;
       written_valid_q <= 1'b0;
     end else begin
@@ -571,7 +591,7 @@ module cmg_amo_unit #(
   ) u_rsp_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
+      .flush_i    (!run_i),
       .in_valid_i (rsp_push || marker_push),
       .in_ready_o (rsp_queue_ready),
       .in_data_i  (rsp_entry),
@@ -596,6 +616,8 @@ module cmg_amo_unit #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      room_q <= 1'b0;
+    end else if (!run_i) begin
       room_q <= 1'b0;
     end else begin
       room_q <= claimed <= InFlightW'(OutDepth - 2);
@@ -644,6 +666,8 @@ module cmg_amo_unit #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_op_valid_q <= 1'b0;
+    end else if (!run_i) begin
+      wait_op_valid_q <= 1'b0;
     end else begin
       wait_op_valid_q <= wait_op_valid;
     end
@@ -668,6 +692,9 @@ module cmg_amo_unit #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      event_q <= '0;
+      err_valid_q <= 1'b0;
+    end else if (!run_i) begin
       event_q <= '0;
       err_valid_q <= 1'b0;
     end else begin
@@ -704,6 +731,8 @@ module cmg_amo_unit #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chi_ans_valid_q <= 1'b0;
+    end else if (!run_i) begin
+      chi_ans_valid_q <= 1'b0;
     end else begin
       chi_ans_valid_q <= s2_chi;
     end
@@ -735,20 +764,20 @@ module cmg_amo_unit #(
   assign to_waiter = SlackW'(hold_valid_q) + SlackW'(s1_valid_q) + SlackW'(s2_valid_q) +
       SlackW'(wait_op_valid_q);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> req_i.mtype == MsgAmo ||
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i) accept |-> req_i.mtype == MsgAmo ||
       req_i.mtype == MsgWait || req_i.mtype == MsgWakeReturn || req_i.mtype == MsgPurge)
   else $error("AMO unit received a foreign request");
 
   // endian and byte mask come from the port alone, and STORE_MASKED only with a mask
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept && req_i.source == SourceMesh |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i) accept && req_i.source == SourceMesh |->
       !req_i.endian && req_i.byte_mask == '0 && req_op.op != AmoStoreMasked)
   else $error("mesh request with CHI fields");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept && req_i.source == SourceChi |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i) accept && req_i.source == SourceChi |->
       req_i.mtype == MsgAmo && (req_i.op == AmoStoreMasked || req_i.byte_mask == '0))
   else $error("malformed CHI request");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept && is_memory_op(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i) accept && is_memory_op(
       req_op.kind
   ) |-> cmg_sync_slice(
       req_op.sync_addr
@@ -757,99 +786,101 @@ module cmg_amo_unit #(
   else $error("malformed sync memory request");
 
   // the hold register issues behind a bubble, and nothing else issues with it
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_valid_q |-> !accept &&
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i) hold_valid_q |-> !accept &&
       !(s1_memory && s1_word == s0_word))
   else $error("held request issued beside another or next to its word");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue && s0_memory && s1_memory |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i) issue && s0_memory && s1_memory |->
       s1_word != s0_word)
   else $error("operations on one word issued in adjacent cycles");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) init_done_q == !sweep_active_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i) init_done_q == !sweep_active_q)
   else $error("init_done_o disagrees with the sweep");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_active_q |-> !accept &&
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i) sweep_active_q |-> !accept &&
       !hold_valid_q && !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q)
   else $error("sync memory access during the zeroing sweep");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> room_q && wait_room_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i) accept |-> room_q && wait_room_i)
   else $error("request accepted without answer or waiter room");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) to_waiter <= SlackW'(WaiterSlack - 1))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i) to_waiter <= SlackW'(WaiterSlack - 1))
   else $error("more operations ahead of the waiter than its slack");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i)
       rsp_push || marker_push |-> rsp_queue_ready)
   else $error("answer queue overflow");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(s1_select_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i) $onehot0(s1_select_q))
   else $error("two bypass sources selected");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_select_q != '0 |-> s1_memory)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i) s1_select_q != '0 |-> s1_memory)
   else $error("bypass selected for an operation without a word");
 
   // one bubble between operations on one word
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_memory && s2_memory |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i) s1_memory && s2_memory |->
       s1_word != s2_word)
   else $error("operations on one word in adjacent stages");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_memory && s3_valid_q |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i) s2_memory && s3_valid_q |->
       s2_word != s3_q.word)
   else $error("operations on one word in adjacent stages");
 
   // every stale read is replaced by the youngest older result
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i)
       s1_memory && s3_valid_q && s3_q.word == s1_word |-> s1_select_q[FromEncode])
   else $error("stale read past a write in the encode stage");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_memory && s4_valid_q &&
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i) s1_memory && s4_valid_q &&
       s4_q.seen.word == s1_word && !(s3_valid_q && s3_q.word == s1_word) |-> s1_select_q[FromWrite])
   else $error("stale read past a write in the write stage");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_memory && written_valid_q &&
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i) s1_memory && written_valid_q &&
       written_q.word == s1_word && !(s3_valid_q && s3_q.word == s1_word) &&
       !(s4_valid_q && s4_q.seen.word == s1_word) |-> s1_select_q[FromWritten])
   else $error("stale read past the last write");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i)
       s1_select_q[FromEncode] |-> s3_valid_q && s3_q.word == s1_word)
   else $error("bypass from the encode stage without its word");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i)
       s1_select_q[FromWrite] |-> s4_valid_q && s4_q.seen.word == s1_word)
   else $error("bypass from the write stage without its word");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i)
       s1_select_q[FromWritten] |-> written_valid_q && written_q.word == s1_word)
   else $error("bypass from the last write without its word");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_fatal_q && s2_memory |-> !s2_write)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i) s2_fatal_q && s2_memory |-> !s2_write)
   else $error("write after an uncorrectable error");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) inject |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i) inject |->
       csr_cfg_i.ecc_arm && !inject_used_q)
   else $error("ECC injection used twice for one arm");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ecc_used_q |=> !ecc_used_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i) ecc_used_q |=> !ecc_used_q)
   else $error("ecc_used longer than one cycle");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i)
       rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(
       rsp_o
   ))
   else $error("answer changed while waiting");
 
   // a CHI operation answers on its own output only, in the cycle after s2
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_chi |-> !rsp_push && !marker_push)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i) s2_chi |-> !rsp_push && !marker_push)
   else $error("CHI operation answered into the mesh queue");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_chi |-> s2_q.kind == KindAmo)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i) s2_chi |-> s2_q.kind == KindAmo)
   else $error("CHI operation of a kind other than AMO");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) chi_ans_valid_q == $past(s2_chi))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i) chi_ans_valid_q == $past(
+      s2_chi && run_i
+  ))
   else $error("CHI answer without its operation");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) chi_ans_valid_q && chi_ans_q.fatal |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i) chi_ans_valid_q && chi_ans_q.fatal |->
       chi_ans_q.data == '0)
   else $error("data on an uncorrectable CHI answer");
 `endif

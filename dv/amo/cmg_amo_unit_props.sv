@@ -10,6 +10,7 @@ module cmg_amo_unit_props
 ) (
     input logic                            clk_i,
     input logic                            rst_ni,
+    input logic                            run_i,
     input logic            [ SliceIdW-1:0] slice_id_i,
     input logic                            req_valid_i,
     input logic                            req_ready_o,
@@ -353,7 +354,7 @@ module cmg_amo_unit_props
   // queues cannot take nonblocking writes; the assertions sample their inputs
   // before this block runs
   always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+    if (!rst_ni || !run_i) begin
       for (int unsigned word = 0; word < SyncWords; word++) begin
         shadow[word] = '0;
         shadow_state[word] = WordClean;
@@ -388,12 +389,12 @@ module cmg_amo_unit_props
   end
 
   // every operation reaches the execute stage once and in the order accepted
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i)
       s2_valid_q |-> accepted_valid && s2_seen == accepted_head)
   else $error("operation lost, duplicated or reordered before the execute stage");
 
   // every answer is the serial order's, with single-bit errors corrected
-  assert property (@(posedge clk_i) disable iff (!rst_ni || model_lost)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i || model_lost)
       rsp_fire && answer_checked |-> answer_valid && rsp_o.hdr.mtype == answer_head.mtype &&
       rsp_o.hdr.dst == answer_head.dst && rsp_o.hdr.tag == answer_head.tag &&
       rsp_payload.status == answer_head.status &&
@@ -401,13 +402,13 @@ module cmg_amo_unit_props
   else $error("AMO or WAIT answer differs from the serial order");
 
   // every CHI answer is the serial order's, on the CHI output
-  assert property (@(posedge clk_i) disable iff (!rst_ni || model_lost)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i || model_lost)
       chi_ans_valid_o |-> chi_valid && chi_ans_o.tag == chi_head.tag &&
       chi_ans_o.fatal == chi_head.fatal && chi_ans_o.data == chi_head.data)
   else $error("CHI answer differs from the serial order");
 
   // the waiter gets the records and wakes of the serial order
-  assert property (@(posedge clk_i) disable iff (!rst_ni || model_lost)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_i || model_lost)
       wait_op_valid_o |-> wait_valid && wait_op_o.kind == wait_head.kind &&
       wait_op_o.returned == wait_head.returned && wait_op_o.wake == wait_head.wake &&
       wait_op_o.tile == wait_head.tile &&
@@ -425,6 +426,7 @@ bind cmg_amo_unit cmg_amo_unit_props #(
 ) u_props (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
+    .run_i          (run_i),
     .slice_id_i     (slice_id_i),
     .req_valid_i    (req_valid_i),
     .req_ready_o    (req_ready_o),

@@ -16,6 +16,12 @@ module tb_amo #(
 
   `include "cmg_unit_tb.svh"
 
+  // run level, low through a reset and rising with it, or held low alone by a test
+  logic run;
+  logic run_stop;
+
+  assign run = rst_n && !run_stop;
+
   // device under test
   logic             req_valid;
   logic             req_ready;
@@ -44,6 +50,7 @@ module tb_amo #(
   ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .run_i          (run),
       .slice_id_i     (SliceIdW'(SliceId)),
       .node_i         (SliceNode),
       .req_valid_i    (req_valid),
@@ -671,7 +678,7 @@ module tb_amo #(
   endtask
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !run) begin
       cycle <= 0;
       rsp_waiting = 1'b0;
     end else begin
@@ -1175,6 +1182,19 @@ module tb_amo #(
     end
   endtask
 
+  // counts of what the unit did and what the model expects, from a reset on
+  function automatic void restart_counts();
+    seen_amo = 0;
+    seen_chi = 0;
+    seen_chi_events = 0;
+    model_chi = 0;
+    seen_wait = 0;
+    seen_ecc_used = 0;
+    model_amo = 0;
+    model_wait = 0;
+    model_ecc_used = 0;
+  endfunction
+
   // reset in mid-traffic, then a request in the first cycle after it
   task automatic test_reset();
     for (int round = 0; round < 4; round++) begin
@@ -1192,15 +1212,7 @@ module tb_amo #(
       repeat (3) @(posedge clk);
       model_clear();
       csr_cfg.ecc_arm = 1'b0;
-      seen_amo = 0;
-      seen_chi = 0;
-      seen_chi_events = 0;
-      model_chi = 0;
-      seen_wait = 0;
-      seen_ecc_used = 0;
-      model_amo = 0;
-      model_wait = 0;
-      model_ecc_used = 0;
+      restart_counts();
       @(negedge clk);
       rst_n = 1'b1;
       send_amo(5, 1'b0, 1'b1, AmoAdd, WakeOne, 64'd9);
@@ -1448,6 +1460,115 @@ module tb_amo #(
     end
   endtask
 
+  // run falls alone
+
+  function automatic bit stages_busy();
+    return u_dut.s1_valid_q && u_dut.s2_valid_q && u_dut.s3_valid_q && u_dut.s4_valid_q &&
+        u_dut.written_valid_q && u_dut.rsp_head_valid &&
+        ((u_dut.s1_q.source == SourceChi) || u_dut.s2_chi);
+  endfunction
+
+  function automatic void check_cleared(string when);
+    if (u_dut.hold_valid_q || u_dut.s1_valid_q || u_dut.s2_valid_q || u_dut.s3_valid_q ||
+        u_dut.s4_valid_q || u_dut.written_valid_q || u_dut.rsp_head_valid) begin
+      fail($sformatf("operation left in the unit %s", when));
+    end
+    if (req_ready || rsp_valid || chi_ans_valid || purge_done || slice_event != '0 || ecc_used ||
+        init_done || wait_op_valid || err_valid) begin
+      fail($sformatf("control output high %s", when));
+    end
+  endfunction
+
+  task automatic run_clear_stream(int pool[16]);
+    forever begin
+      int word;
+      while (send_queue.size() >= 2) begin
+        @(posedge clk);
+      end
+      word = pool[$urandom_range(15)];
+      case ($urandom_range(
+          9
+      ))
+        0, 1, 2, 3: send_random_chi(word);
+        4: send_wait(word, $urandom_range(1), 1'b1, current_of(word, 1'b0, 1'b1));
+        default: begin
+          send_amo(word, $urandom_range(1), $urandom_range(1), cmg_amo_op_e'($urandom_range(AmoCas
+                   )), cmg_wake_e'($urandom_range(2)), {$urandom, $urandom}, current_of(
+                   word, 1'b0, 1'b1));
+        end
+      endcase
+    end
+  endtask
+
+  // Run falls at a clock edge while operations fill every stage and a CHI
+  // answer is due. The unit must drop them all, keep its outputs low, and
+  // zero the memory again before it takes the next request.
+  task automatic test_run_clear();
+    int     pool         [16];
+    int     busy_rounds;
+    int     low_edges;
+    longint sweep_cycles;
+    busy_rounds = 0;
+    for (int round = 0; round < 16; round++) begin
+      foreach (pool[i]) begin
+        pool[i] = $urandom_range(Words - 1);
+      end
+      ready_percent = 50;
+      room_percent  = 100;
+      gap_percent   = 0;
+      fork
+        run_clear_stream(pool);
+      join_none
+      repeat ($urandom_range(10, 40)) @(posedge clk);
+      for (int i = 0; i < 200 && !stages_busy(); i++) begin
+        @(posedge clk);
+      end
+      run_stop <= 1'b1;
+
+      // the unit clears at the next edge, with the state seen here
+      @(posedge clk);
+      if (stages_busy()) begin
+        busy_rounds++;
+      end
+      disable fork;
+      model_clear();
+      restart_counts();
+      low_edges = $urandom_range(0, 4);
+      repeat (low_edges) begin
+        @(posedge clk);
+        check_cleared("while run was low");
+      end
+      run_stop <= 1'b0;
+
+      sweep_cycles = 0;
+      @(posedge clk);
+      while (!init_done) begin
+        check_cleared("before the sweep ended");
+        sweep_cycles++;
+        @(posedge clk);
+      end
+      if (sweep_cycles < SweepCycles) begin
+        fail($sformatf("sweep after run rose took %0d cycles, not %0d", sweep_cycles, SweepCycles));
+      end
+
+      // every word of the pool reads zero, and work goes on as before
+      ready_percent = 100;
+      foreach (pool[i]) begin
+        send_amo(pool[i], 1'b0, 1'b1, AmoLoad);
+      end
+      drain(2);
+      for (int i = 0; i < 40; i++) begin
+        send_random_chi(pool[$urandom_range(15)]);
+        send_amo(pool[$urandom_range(15)], 1'b0, 1'b1, AmoAdd, WakeAll, 64'd1);
+      end
+      drain();
+    end
+    $display("- run fell %0d times with every stage busy and a CHI answer due", busy_rounds);
+    if (busy_rounds == 0) begin
+      fail("run never fell with every stage busy");
+    end
+  endtask
+
   // main
 
   initial begin
@@ -1457,6 +1578,7 @@ module tb_amo #(
     ready_percent = 100;
     room_percent = 100;
     alias_percent = Words < AddressWords ? 50 : 0;
+    run_stop = 1'b0;
     req_valid = 1'b0;
     req_in = '0;
     req_taken = 1'b0;
@@ -1492,6 +1614,7 @@ module tb_amo #(
       "amo_endian": test_endian();
       "amo_chi_mixed": test_chi_mixed();
       "amo_chi_ecc": test_chi_ecc();
+      "amo_run_clear": test_run_clear();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

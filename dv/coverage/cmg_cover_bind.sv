@@ -194,7 +194,7 @@ bind cmg_range_entries cmg_cover_range u_cov_range (
 
 bind cmg_amo_unit cmg_cover_amo u_cov_amo (
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
+    .rst_ni          (rst_ni && run_i),
     .amo             (s2_valid_q && s2_q.kind == KindAmo),
     .op              (s2_q.op),
     .size64          (s2_q.size64),

@@ -5,6 +5,7 @@ module amo_formal
     localparam cmg_cfg_t Cfg = CmgCfgReduced
 ) (
     input logic              clk_i,
+    input logic              run_i,
     input logic              req_valid_i,
     input cmg_amo_op_e       req_op_i,
     input logic              req_size64_i,
@@ -110,6 +111,7 @@ module amo_formal
   ) u_amo (
       .clk_i          (clk_i),
       .rst_ni         (1'b1),
+      .run_i          (run_i),
       .slice_id_i     ('0),
       .node_i         (Node),
       .req_valid_i    (req_valid_i),
@@ -160,7 +162,9 @@ module amo_formal
   end
 
   // serial order: the shadow word as the operations before this one left it,
-  // and its copies carried down the encode and write stages to the memory
+  // and its copies carried down the encode and write stages to the memory.
+  // run_i may fall at any edge, and the serial order then starts again from
+  // the zero word that the next sweep leaves.
   logic    [DataW-1:0] shadow_q;
   logic    [DataW-1:0] encode_shadow_q;
   logic    [DataW-1:0] write_shadow_q;
@@ -177,7 +181,7 @@ module amo_formal
   );
 
   always_ff @(posedge clk_i) begin
-    if (first_q) begin
+    if (first_q || !run_i) begin
       shadow_q        <= '0;
       memory_shadow_q <= '0;
     end else begin
@@ -254,7 +258,10 @@ module amo_formal
         assert (u_amo.written_q.state.data == memory_shadow_q);
         assert (!u_amo.written_q.state.fatal);
       end
-      assert (memory_data == memory_shadow_q && !memory_fatal);
+      // row 0 keeps its old word until the end of the first sweep cycle
+      if (!u_amo.sweep_active_q || u_amo.sweep_row_q != '0) begin
+        assert (memory_data == memory_shadow_q && !memory_fatal);
+      end
       assert (!(u_amo.s2_valid_q && u_amo.s3_valid_q));
       assert (!(u_amo.s3_valid_q && u_amo.s4_valid_q));
       if (u_amo.s3_valid_q) begin
@@ -264,7 +271,11 @@ module amo_formal
       end else begin
         assert (shadow_q == memory_shadow_q);
       end
-      assert (!u_amo.sweep_active_q);
+      if (u_amo.sweep_active_q) begin
+        assert (!u_amo.hold_valid_q && !u_amo.s1_valid_q && !u_amo.s2_valid_q);
+        assert (!u_amo.s3_valid_q && !u_amo.s4_valid_q && !u_amo.written_valid_q);
+        assert (shadow_q == '0 && memory_shadow_q == '0);
+      end
     end
   end
 
@@ -313,7 +324,7 @@ module amo_formal
   logic       s2_bypass_q;
 
   always_ff @(posedge clk_i) begin
-    if (first_q) begin
+    if (first_q || !run_i) begin
       encode_bypasses_q <= '0;
       s2_bypass_q       <= 1'b0;
     end else begin

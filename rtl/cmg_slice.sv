@@ -9,6 +9,7 @@ module cmg_slice #(
 ) (
     input  logic                                                    clk_i,
     input  logic                                                    rst_ni,
+    input  logic                                                    run_i,
     input  logic                      [      cmg_pkg::SliceIdW-1:0] slice_id_i,
     input  cmg_pkg::cmg_node_t                                      node_i,
     input  cmg_pkg::cmg_csr_cfg_t                                   csr_cfg_i,
@@ -31,6 +32,7 @@ module cmg_slice #(
     output logic                      [    cmg_pkg::SliceDropW-1:0] err_drop_o,
     // CHI completer port
     input  logic                                                    chi_rst_ni,
+    input  logic                                                    chi_run_i,
     input  logic                      [cmg_chi_pkg::ChiNodeIdW-1:0] chi_node_id_i,
     input  logic                                                    chi_rxreq_flitpend_i,
     input  logic                                                    chi_rxreq_flitv_i,
@@ -182,6 +184,13 @@ module cmg_slice #(
   cmg_chi_pkg::cmg_chi_log_t                     chi_log;
   logic                                          chi_err;
 
+  // The AMO unit and its input arbiter face the CHI port, which keeps running through
+  // rst_ni, so they are cleared synchronously by run_i and take the asynchronous reset
+  // only while the port is in reset too.
+  logic joint_rst_n;
+
+  assign joint_rst_n = rst_ni || chi_rst_ni;
+
   assign amo_payload = cmg_amo_req_t'(amo_req.payload);
 
   always_comb begin
@@ -201,7 +210,8 @@ module cmg_slice #(
   // mesh and CHI port into the AMO unit
   cmg_slice_amo_arb u_amo_arb (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (joint_rst_n),
+      .run_i          (run_i),
       .mesh_valid_i   (amo_valid),
       .mesh_ready_o   (amo_ready),
       .mesh_i         (mesh_amo),
@@ -220,7 +230,8 @@ module cmg_slice #(
       .rsp_flit_t(rsp_flit_t)
   ) u_amo_unit (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (joint_rst_n),
+      .run_i          (run_i),
       .slice_id_i     (slice_id_i),
       .node_i         (node_i),
       .req_valid_i    (unit_valid),
@@ -254,6 +265,7 @@ module cmg_slice #(
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .chi_rst_ni           (chi_rst_ni),
+      .chi_run_i            (chi_run_i),
       .chi_node_id_i        (chi_node_id_i),
       .slice_i              (cmg_chi_pkg::ChiSliceW'(slice_id_i)),
       .chi_rxreq_flitpend_i (chi_rxreq_flitpend_i),
@@ -407,6 +419,22 @@ module cmg_slice #(
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done_o |-> !qlock_ready)
   else $error("queue-lock request taken before the sweep ended");
+
+  // the port's records and strobes move only at a clock edge
+  realtime edge_time;
+
+  initial begin
+    forever begin
+      @(posedge clk_i);
+      edge_time = $realtime;
+    end
+  end
+
+  always @(chi_log_valid or chi_log or chi_err) begin
+    if (joint_rst_n && $realtime != edge_time) begin
+      $error("CHI port record or strobe changed between clock edges");
+    end
+  end
 `endif
 
 endmodule

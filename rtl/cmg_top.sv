@@ -356,15 +356,38 @@ module cmg_top #(
     );
 
     if (HasSlice) begin : gen_slice
+      logic joint_rst_n;
+      logic run;
+      logic chi_run;
       logic chi_rst_n;
 
-      cmg_rst_sync #(
-          .Stages(Cfg.reset_sync_stages)
-      ) u_chi_rst_sync (
+      // Each reset is synchronized on both edges for the state on either side of the
+      // CHI port's crossing, so that state changes only at clock edges when the other
+      // side is reset alone. Only the joint reset clears those synchronizers at once.
+      assign joint_rst_n = rst_ni || chi_rst_ni[SliceIndex];
+
+      cmg_sync #(
+          .Stages    (Cfg.reset_sync_stages),
+          .ResetValue(1'b0)
+      ) u_run_sync (
           .clk_i (clk_i),
-          .rst_ni(chi_rst_ni[SliceIndex]),
-          .rst_no(chi_rst_n)
+          .rst_ni(joint_rst_n),
+          .d_i   (rst_ni),
+          .q_o   (run)
       );
+
+      cmg_sync #(
+          .Stages    (Cfg.reset_sync_stages),
+          .ResetValue(1'b0)
+      ) u_chi_run_sync (
+          .clk_i (clk_i),
+          .rst_ni(joint_rst_n),
+          .d_i   (chi_rst_ni[SliceIndex]),
+          .q_o   (chi_run)
+      );
+
+      // the port's control outputs drop with the pin and rise with chi_run
+      assign chi_rst_n = chi_run && chi_rst_ni[SliceIndex];
 
       cmg_slice #(
           .Cfg(Cfg),
@@ -377,6 +400,7 @@ module cmg_top #(
       ) u_slice (
           .clk_i(clk_i),
           .rst_ni(rst_n),
+          .run_i(run),
           .slice_id_i(SliceIdW'(SliceIndex)),
           .node_i(Node),
           .csr_cfg_i(row_cfg_q[Y]),
@@ -398,6 +422,7 @@ module cmg_top #(
           .err_o(err_rec[SliceIndex]),
           .err_drop_o(err_drop[SliceIndex]),
           .chi_rst_ni(chi_rst_n),
+          .chi_run_i(chi_run),
           .chi_node_id_i(chi_node_id_i[SliceIndex]),
           .chi_rxreq_flitpend_i(chi_rxreq_flitpend_i[SliceIndex]),
           .chi_rxreq_flitv_i(chi_rxreq_flitv_i[SliceIndex]),

@@ -5,8 +5,9 @@ Writes a testbench that takes one unit's synthesized netlist from X through
 rst_ni with every other input held at zero, and fails when a control output of
 the unit is X or Z during the last reset cycle or in any of the cycles after
 it. The other outputs are listed with their unknown bits but do not fail.
-The CHI port's chi_rst_ni falls and rises with rst_ni, and after the reset its
-partner brings both links up, so that credits flow.
+The CHI port's chi_rst_ni and the synchronized reset levels run_i and chi_run_i
+fall and rise with rst_ni, and after the reset the port's partner brings both
+links up, so that credits flow.
 """
 import re
 import sys
@@ -23,8 +24,8 @@ CONTROL_NAME = re.compile(r"(valid|ready|done|room|used|pop|irq|wait_req|wake|do
 CHI_CONTROL = re.compile(
     r"^chi_\w*(lcrdv|flitpend|flitv|linkactiveack|linkactivereq|sactive|err)_o$")
 
-# resets that fall and rise with rst_ni
-RESETS = ("rst_ni", "chi_rst_ni")
+# resets and synchronized reset levels that fall and rise with rst_ni
+RESETS = ("rst_ni", "chi_rst_ni", "run_i", "chi_run_i")
 
 # Inputs driven after the reset, by module. The CHI partner asks for the receive link,
 # acknowledges the transmit link a cycle after the port asks, and sends no flit. The

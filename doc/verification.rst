@@ -1557,15 +1557,18 @@ tests).
        planted in that subordinate, each of which the partner must report.
        The partner packs its flits from the specification's bit tables
        itself and does not use the RTL's package.
-   * - chi_port (9 tests)
+   * - chi_port (11 tests)
      - cmg_chi_port_top (the port with its link) against the partner model
        and a behavioural AMO unit written from the microarchitecture manual,
+       with the resets of cmg_top (both synchronized on both edges),
        with expected values from a byte-level model of the CHI rules in
        request order: every supported opcode and size in both endians with
        direct transfers, every refusal, poison and uncorrectable words, data
        in reverse order, a full tracker, the drain after chi_rst_ni, rst_ni
-       and chi_rst_ni alone with a flit in the first cycle after each, 2,000
-       random requests, and the rates at a turnaround of 4.
+       and chi_rst_ni alone with a flit in the first cycle after each, each
+       reset alone between two clock edges with a request in the issue
+       register and an answer due (chi_port_rst_edge, chi_port_chi_rst_edge),
+       2,000 random requests, and the rates at a turnaround of 4.
    * - amo (5 new tests)
      - amo_store_masked (every single-byte mask, each half, all, none and
        random masks, and a store that changes only unmasked bytes and must
@@ -1574,6 +1577,11 @@ tests).
        row C2), amo_chi_mixed and amo_reduced_chi_mixed (CHI answers leaving
        on their own output while mesh answers are stalled) and amo_chi_ecc,
        against a byte-level model of the CHI operations in the bench.
+       amo_run_clear and amo_reduced_run_clear lower run_i (the unit's
+       synchronized subsystem reset) in 16 rounds of mixed traffic, at least
+       one of them with every stage busy and a CHI answer due, and check that
+       no operation is left, every control output stays low and the zeroing
+       sweep runs in full before the next request.
    * - chi_model (34 tests)
      - the reference model's CHI operations (``dv/model/cmg_ref_chi.svh``)
        driven by hand-written flit sequences whose expected values come from
@@ -1611,6 +1619,13 @@ assertion that the two sources alternate. All four are killed.
 
 Top-level CHI tests
 -------------------
+
+cmg_slice_amo_arb, cmg_chi_port, cmg_chi_port_tracker and cmg_slice carry
+simulation checks that every signal crossing between the port's reset domain
+and the AMO side (the port's request, ready, answer, idle level, error record
+and strobe) changes only at a rising clock edge while the two domains are
+not both in reset. The testbenches assert every reset at a falling clock
+edge, so an asynchronous clear on either side of the boundary fires them.
 
 The top-level bench has a CHI partner model on the pins of every slice, and
 a monitor hands every flit of the four channels to the reference model. From
@@ -1688,6 +1703,33 @@ The traffic tests drive both resets, the rates and the latencies at the pins.
      - A full tracker, withheld TX credits, a crowded response injection at the slice and link deactivation with operations outstanding.
    * - top_chi_random_807, top_chi_random_808, top_chi_random_large
      - Random CHI traffic on every slice mixed with tile AMOs and WAITs on the same words.
+
+top_chi_rst_sweep and top_rst_alone_sweep place a reset of slice 0 at a
+falling clock edge, one cycle further into the same burst each time. The
+burst is five CHI requests on one word (AtomicLoad ADD, AtomicSwap,
+AtomicCompare, a 4-byte WriteNoSnpPtl and an AtomicStore ADD with wake-all),
+whose data arrives while tile AMOs (ADD, SWAP and CAS, one of them a
+wake-all that ends a waiter) on that word and the next reach the same AMO
+unit. top_chi_rst_sweep holds chi_rst_ni alone low for four cycles at 30
+offsets. After each pulse the link must be acknowledged at most 4 cycles
+after the partner asks for it, and the first REQ credit must follow in the
+next cycle, or no later than 26 cycles after the last data flit from before
+the reset when the drain wait ends later. The 26 cycles are twice the
+12-cycle completion bound, because the tiles can take half of the AMO unit,
+and two cycles for the port to see the drained level. No response for a
+request open at the reset may reach the partner, a tile LOAD and a CHI
+ReadNoSnp of each word must fit one serial order in which each of those
+requests executed once or not at all, and CHI_OP must lie in the range that
+these outcomes allow. top_rst_alone_sweep holds rst_ni alone low for four
+cycles at 24 offsets. Every CHI request open at the reset must get exactly
+one completion, OK or NDERR as the model allows, the link must stay in RUN,
+and the partner must hold its 15 RXDAT credits again once the port is idle.
+After the zeroing a word that only the port wrote must read zero through
+both paths, and a CHI atomic and a tile AMO on it must return the values of
+request order. The reference model lets an entry that could have reached
+the issue point before the port or the AMO unit was cleared execute or not,
+and no entry behind one still waiting for its data, because entries pass
+the issue point in request order.
 
 Every CHI test passes on its build. top_chi_throughput prints each rate
 beside the tile AMOs' and fails on a rate below the target. top_chi_stress

@@ -817,15 +817,36 @@
     endcase
   endfunction
 
-  // chi_rst_ni of one port: operations already issued may still execute, and every answer
-  // from before the reset is dropped
+  // Entries pass the issue point in request order, so no entry behind one that still waits
+  // for data can have been issued. Returns, per open entry, whether it could be.
+  function automatic void chi_issuable(int unsigned slice, output bit issuable[$]);
+    bit blocked = 1'b0;
+    issuable.delete();
+    foreach (chi_open[slice][k]) begin
+      chi_entry_t entry = chi_open[slice][k];
+      bit ready = entry.data_seen == entry.data_in;
+      issuable.push_back(!blocked && ready);
+      if (!entry.silent && !entry.done_seen && !ready) blocked = 1'b1;
+    end
+  endfunction
+
+  // chi_rst_ni of one port. The port runs on behind its gated outputs until the second or
+  // third edge, so an entry that could reach the issue point by then may or may not have
+  // executed, and the model allows both (counted in CHI_OP if it did, answer dropped either
+  // way). A refused or failed completion made in those edges is counted in CHI_ERR although
+  // no flit leaves, so it may or may not be counted.
   function automatic void chi_port_reset(int unsigned slice);
+    bit issuable[$];
+    chi_issuable(slice, issuable);
     foreach (chi_open[slice][k]) begin
       chi_entry_t  entry = chi_open[slice][k];
       int unsigned id = entry.op_id;
+      if (issuable[k] && !entry.done_seen && entry.ending inside {ChiEndRefused, ChiEndPoisoned})
+        chi_err_maybe[slice]++;
       if (id == 0 || !amo_ops.exists(id) || amo_ops[id].settled) continue;
-      if (entry.ending == ChiEndExecuted && entry.data_seen == entry.data_in) begin
+      if (entry.ending == ChiEndExecuted && issuable[k]) begin
         chi_op_maybe[slice]++;
+        if (amo_ecc_possible.exists(amo_ops[id].word)) chi_err_maybe[slice]++;
         amo_ops[id].dropped = 1'b1;
         amo_ops[id].reset_cycle = cycle;
         amo_ops[id].final_cycle = Never;
@@ -838,12 +859,16 @@
     for (int unsigned e = 0; e < ChiEntries; e++) chi_freed_cycle[slice][e] = cycle;
   endfunction
 
-  // rst_ni: an open request completes normally if its operation executed before the reset and
-  // with NDERR otherwise, and one without all its data cannot have executed
+  // rst_ni: an open request completes normally if its operation executed and its answer was
+  // taken before the port's own synchronized copy of rst_ni rose, and with NDERR otherwise.
+  // The AMO unit runs on for two or three edges, but an answer takes longer than that, so
+  // only a request that could have been issued before the reset may complete normally.
   function automatic void chi_subsystem_reset();
     for (int unsigned slice = 0; slice < NumSlices; slice++) begin
+      bit issuable[$];
       chi_counter_clear(slice);
       chi_log[slice].delete();
+      chi_issuable(slice, issuable);
       foreach (chi_open[slice][k]) begin
         chi_entry_t entry = chi_open[slice][k];
         chi_open[slice][k].op_id = 0;
@@ -851,7 +876,7 @@
                                                                     ChiEndResetError,
                                                                     ChiEndResetEither})
           continue;
-        chi_open[slice][k].ending = entry.data_seen == entry.data_in ? ChiEndResetEither : ChiEndResetError;
+        chi_open[slice][k].ending = issuable[k] ? ChiEndResetEither : ChiEndResetError;
       end
     end
   endfunction

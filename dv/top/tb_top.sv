@@ -906,6 +906,7 @@ module tb_top #(
   `include "tests/top_murphi_rw.svh"
   `include "tests/top_chi.svh"
   `include "tests/top_chi_traffic.svh"
+  `include "tests/top_chi_reset_sweep.svh"
   `include "tests/top_murphi_chi.svh"
 
   // Each group of tests runs in a process of its own, started once reset and the CHI links

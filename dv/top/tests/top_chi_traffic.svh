@@ -1330,6 +1330,8 @@
       "top_chi_latency", "top_chi_latency_large": return 4;
       "top_chi_stress": return 5;
       "top_chi_random", "top_chi_random_large": return 6;
+      "top_chi_rst_sweep": return 7;
+      "top_rst_alone_sweep": return 8;
       default: return 0;
     endcase
   endfunction

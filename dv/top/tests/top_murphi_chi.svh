@@ -403,10 +403,11 @@
       error("old ReadNoSnp never sent");
     end
 
+    // each pulse spans three rising edges, the least that the port's synchronizers allow
     wait_cycles(offset);
     for (int unsigned pulse = 0; pulse < pulses; pulse++) begin
       if (pulse != 0) wait_cycles(4);
-      chi_reset(0, 2);
+      chi_reset(0, 3);
     end
 
     // new read at once, and one more ADD that may land between the two reads

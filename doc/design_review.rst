@@ -9,8 +9,7 @@ mid-operation, and the latency and size budgets. Every fault below was shown
 with its failing case, and the architecture was then fixed. Rows W1 to W4
 come from the same review of the plan for shared and exclusive queue locks,
 and rows W5 and W6 from that review of its specification. Rows C1 to C6
-come from the review of the plan for the CHI far-atomic completer port, whose
-RTL is not yet written, so most of them name no run yet.
+come from the review of the plan for the CHI far-atomic completer port.
 Faults found in later changes follow in the second table, in the same form.
 
 Test names are those of the test lists of ``dv/``, which the Camiguin-SYNC
@@ -542,3 +541,26 @@ Later changes
        with no RTL change.
      - make pnr PNR_UNIT=cmg_range_home (36,161 cells, +353.4 ps setup and
        +20.1 ps hold at the slow corner, 0 DRC, 0 unrouted)
+   * - 20
+     - chi_rst_ni or rst_ni asserted alone between two clock edges clears its
+       own domain's flops at once, and those flops reach the other domain's
+       flops in the same cycle (the tracker's issue register into the AMO
+       unit's input stage and the arbiter, the AMO unit's ready and answer
+       into the tracker). Each receiving flop takes the old or the new
+       value: a tile AMO is lost or runs twice, a CHI request is mixed with
+       a tile AMO, the tracker pops a request it never issues, or the CHI
+       count never returns to zero and the port sends no REQ credit again.
+       Zero-delay simulation cannot show it, and no timing run covers it.
+     - high
+     - Both resets are synchronized on both edges per slice. The port, the
+       AMO unit and its input arbiter are cleared synchronously by those
+       levels and reset asynchronously only while both domains are in
+       reset, the port's control pins are gated by chi_rst_ni so they still
+       fall at once, and the port's ready is a flop of the arbiter (a skid
+       register) instead of logic on the mesh side's state.
+     - Simulation checks at the end of cmg_slice_amo_arb, cmg_chi_port,
+       cmg_chi_port_tracker and cmg_slice that every signal from the other
+       domain changes only at a clock edge, which fire on the earlier RTL in
+       chi_port_rst_edge and chi_port_chi_rst_edge. Those two tests,
+       amo_run_clear, top_chi_rst_sweep and top_rst_alone_sweep, and the
+       layouts of the three units (make pnr)

@@ -149,11 +149,15 @@ array indexed by the slice number.
 
 Every input is sampled at the rising edge of clk_i. Outputs change only after
 a rising edge, except that the AXI READY and VALID outputs of a tile also
-follow that tile's wait_ack_i combinationally. They depend on no other input
+follow that tile's wait_ack_i combinationally, and the control outputs of a
+CHI port fall with its chi_rst_ni. They depend on no other input
 within the cycle. wait_req_o, wake_o and irq_o depend only on flops.
 
 rst_ni is asserted asynchronously and released synchronously inside (two
-stages). tile_rst_ni is synchronized on both edges (two stages), so its
+stages). rst_ni and each chi_rst_ni must stay low across at least three
+rising edges of clk_i, because the state on each side of the CHI port's
+boundary sees the other side's reset through two-stage synchronizers.
+tile_rst_ni is synchronized on both edges (two stages), so its
 effect starts and ends two cycles after the input changes. A low level of
 tile_rst_ni that is present at no rising edge can be missed.
 
@@ -1012,8 +1016,9 @@ chi_txsactive_o        out  1      the port has transactions in progress
 =====================  ===  =====  ======================================================
 
 Every input is sampled at the rising edge of clk_i, and every output is
-driven from a flop. chi_rst_ni is asserted asynchronously and released
-through two synchronizer stages. chi_node_id_i must not change while
+driven from a flop. The control outputs listed under chi_rst_ni alone are
+also gated by the reset, so they fall with chi_rst_ni. chi_rst_ni is
+asserted asynchronously and released through two synchronizer stages. chi_node_id_i must not change while
 chi_rst_ni is high. The port does not act on the three inputs marked
 ignored.
 
@@ -1476,13 +1481,17 @@ While chi_rst_ni is low, and until its synchronized copy has ended, every
 control output of the slice's port (each LCRDV, FLITPEND and FLITV,
 chi_txlinkactivereq_o, chi_rxlinkactiveack_o and chi_txsactive_o) is low,
 so the port accepts no flit and issues no credit. The flit outputs are not
-reset and carry no meaning while their FLITV is low. Its tracker and link layer are cleared, and both links are in STOP
-afterwards. The slice keeps serving the mesh. An operation that the port
-issued to the AMO unit before the reset still executes and wakes its
-waiters, and its answer is dropped.
+reset and carry no meaning while their FLITV is low. Its tracker and link
+layer are cleared at the second or third rising edge after chi_rst_ni falls
+(through the synchronizer), never between edges, and both links are in STOP
+afterwards. Until then the port keeps running behind its gated outputs, so
+it can still issue an operation to the AMO unit, and a completion it sends
+then never reaches the pins. The slice keeps serving the mesh. An operation
+that the port issued to the AMO unit before it was cleared still executes,
+wakes its waiters and is counted in CHI_OP, and its answer is dropped.
 
 The slice counts the CHI operations inside its AMO unit, one up when the
-unit takes an operation from the port and one down when the unit's answer
+slice takes an operation from the port and one down when the unit's answer
 to it leaves, and gives the port a level that is high while the count is
 zero. The count is reset with the AMO unit by rst_ni, and chi_rst_ni leaves
 it as it is. After chi_rst_ni the port sends no REQ credit until it has seen
@@ -1515,7 +1524,10 @@ request that arrives later waits at the issue point until the zeroing has
 ended and then executes normally. A request completed with NDERR because of
 rst_ni is neither logged nor counted, even one that would have been refused.
 Because rst_ni empties the AMO unit and resets its count of CHI operations,
-it also ends a wait for the AMO unit that a chi_rst_ni started.
+it also ends a wait for the AMO unit that a chi_rst_ni started. The AMO unit
+is cleared at the second or third rising edge after rst_ni falls, never
+between edges, and the port takes no answer from the AMO unit once its own
+synchronized copy of rst_ni is active.
 
 The first cycle after rst_ni rises is the first cycle at whose end rst_ni
 is sampled high, and it counts as cycle one of the three above.
@@ -1544,7 +1556,10 @@ leave in one cycle, one of the two requests is therefore counted in the
 third cycle after it and the other in the fourth. chi_rst_ni discards the
 requests that wait in this way, so CHI_ERR may miss a request that would be
 counted later than the third cycle when chi_rst_ni is asserted after its
-completion has left and before it is counted.
+completion has left and before it is counted. A request whose completion
+leaves in the cycles between the fall of chi_rst_ni and the clearing of the
+port is counted, and a ChiRefused record produced then is logged, although
+the completion's flits do not reach the pins.
 
 The port logs a ChiRefused record for every refused request and for every
 request with poisoned write data. Its slice field is the port's slice, its

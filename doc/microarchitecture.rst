@@ -1427,14 +1427,13 @@ cmg_chi_port       request decode, tracker with a data slot per entry, issue
                    in request order, answer intake, response and data flit
                    build, errors, the two resets
 cmg_slice_amo_arb  round-robin choice between the mesh's AMO queue and the
-                   port's issue register at the AMO unit's input, and the count
-                   of CHI operations in the AMO unit
+                   port's request at the AMO unit's input, the skid register
+                   behind the port's ready, and the count of CHI operations in
+                   the AMO unit
 cmg_slice          the ChiRefused records into the slice's error funnel
 =================  ============================================================
 
-``cmg_top`` passes the chi_rst_ni of each slice through a ``cmg_rst_sync`` of
-``Cfg.reset_sync_stages`` stages (2 in every preset), whose output resets
-both CHI units. ``cmg_chi_pkg`` holds the flit structs, the opcodes and the
+The CHI units take their resets as described under port resets. ``cmg_chi_pkg`` holds the flit structs, the opcodes and the
 tracker types. The flit structs reach ``cmg_top``, ``cmg_slice`` and both
 units as type parameters, and ``cmg_top``, ``cmg_small`` and ``cmg_large``
 carry the CHI pins of every slice as unpacked arrays indexed by the slice
@@ -1717,9 +1716,29 @@ request no later than the cycle after.
 Port resets
 -----------
 
-Every control flop of the port is reset by the synchronized chi_rst_ni,
-except the 3-bit generation, which is reset only while both rst_ni and
-chi_rst_ni are low. The generation advances in the first cycle in which
+The port and the slice's AMO path are two reset domains on one clock, and
+either can be reset while the other runs. A flop cleared asynchronously by
+one reset would change between clock edges and reach, through logic, flops
+of the other domain in the same cycle, where each flop could take the old or
+the new value. So no flop whose output crosses the boundary is cleared
+between edges. For each slice ``cmg_top`` synchronizes both rst_ni and
+chi_rst_ni on both edges with ``cmg_sync`` (``Cfg.reset_sync_stages``
+stages, 2 in every preset), giving the levels ``run`` and ``chi_run``, which
+fall at the second or third rising edge after their reset falls and rise
+when the synchronized reset rises. These synchronizers and every flop of
+the port, the AMO unit and ``cmg_slice_amo_arb`` have one asynchronous
+reset, ``rst_ni || chi_rst_ni``, which is asserted only while both domains
+are in reset. Each flop of the port is otherwise cleared synchronously
+while ``chi_run`` is low, and each flop of the AMO unit and the arbiter while
+``run`` is low. The port's chi_rst_ni input is ``chi_run && chi_rst_ni``, so
+it falls with the pin, and it gates the port's control outputs (each LCRDV,
+FLITPEND and FLITV, both LINKACTIVE outputs and TXSACTIVE). They fall at
+once, as the interface specification requires, while the state behind them
+changes only at clock edges. A reset must therefore stay low across three
+rising edges to be seen.
+
+The 3-bit generation and its edge detector are not cleared by either reset
+alone. The generation advances in the first cycle in which
 either synchronized reset is active after a cycle in which neither was, and
 every request in the issue register carries it in its tag.
 
@@ -1740,8 +1759,9 @@ reset. The generation check stays as a second check, and the drain keeps a
 stale answer from every new entry even when the generation has wrapped.
 
 The port sees the subsystem reset and the AMO unit's init_done through
-two-stage synchronizers of its own (``cmg_sync``, reset by the port's
-reset), because both fall asynchronously with rst_ni. While the synchronized
+two-stage synchronizers of its own (``cmg_sync``, on the joint reset),
+because rst_ni falls asynchronously. The synchronized subsystem reset is
+forced active while ``chi_run`` is low. While the synchronized
 subsystem reset is active, every valid entry is marked killed in each
 cycle, REQ credits stop, and the issue register is emptied. A killed entry
 pushes its completions with NDERR when it reaches the issue point, or at
@@ -1751,14 +1771,21 @@ seen high, with the later ones behind it, and REQ credits resume then. The
 error records and counter strobes of killed entries are not produced.
 
 The link flops keep the link up through rst_ni, because they are on the
-port's own reset. The AMO unit's answer register is on rst_ni, so an answer
-that was in flight at the reset is lost, which the killed marking covers.
-rst_ni also clears the count, so a drain that a chi_rst_ni started ends
-with it.
+port's own reset. The AMO unit runs on until ``run`` falls, and its inputs
+from the mesh side, which rst_ni clears at once, can then feed it a request
+made of old and new values. Such a request needs three edges to reach the
+answer register, and by then the port's synchronized subsystem reset is
+active and the port takes no answer, so only answers of requests issued
+before the reset are taken, and every other issued entry completes as
+killed. The clearing also empties the AMO unit and the count, so a drain
+that a chi_rst_ni started ends with it.
 
-chi_rst_ni also clears the error backlog of the response side. A request
-whose strobe still waits there when chi_rst_ni is asserted is not counted
-in CHI_ERR, although its completion has left the port.
+Until ``chi_run`` falls after chi_rst_ni, the port runs on behind its gated
+outputs. It can issue a request to the AMO unit in those cycles, which then
+executes with its answer dropped, and a completion it sends is counted in
+CHI_ERR although the partner never sees it. The clearing also empties the
+error backlog of the response side. A request whose strobe still waits there
+is not counted in CHI_ERR, although its completion has left the port.
 
 CHI operations in the AMO unit
 ------------------------------
@@ -1816,17 +1843,19 @@ a tile's AMO.
 Connection in the slice
 -----------------------
 
-``cmg_slice`` offers the AMO unit either the head of the dispatch's AMO
-queue, filled into ``cmg_amo_in_t`` as in the table above, or the port's
-issue register. The round-robin choice between the two is logic of
-``cmg_slice`` itself. A source that is valid alone is offered to the unit.
+``cmg_slice_amo_arb`` offers the AMO unit either the head of the dispatch's
+AMO queue, filled into ``cmg_amo_in_t`` as in the table above, or the
+port's request. A source that is valid alone is offered to the unit.
 When both are valid, a preference flop picks one, and after a cycle in which
 both waited and the unit took one of them, the flop names the other, so the
 loser goes first next time. The flop changes in no other cycle, and its
-reset value gives the mesh the first turn. The choice depends on the two
-valid flags and the flop, and the AMO unit's ready depends only on
-registers (its own and the waiter's room flag), so the port sees within the
-cycle whether its request was taken. An assertion checks that no source is
+reset value gives the mesh the first turn. The port's ready is a flop of the arbiter, the inverse of a one-entry skid
+register. A port request that the unit does not take in its cycle goes into
+the skid register, which then stands for the port in the choice until the
+unit takes it, and the port's ready is low meanwhile. The ready therefore
+depends on no signal of the mesh side, which rst_ni clears asynchronously,
+and a request that the unit takes at once passes with no added cycle, so the
+rates and latencies stay those of a direct connection. An assertion checks that no source is
 taken twice in a row while both wait. A PURGE from the mesh passes the
 choice like any other request of the AMO queue, so it still follows every
 earlier request of its tile.
@@ -2037,11 +2066,14 @@ Resets
 ======
 
 rst_ni is asserted asynchronously and released through ``cmg_rst_sync`` (2
-stages). Every flop of control state has it. tile_rst_ni passes through
+stages). Every flop of control state has it, except in the CHI port, the AMO
+unit and ``cmg_slice_amo_arb``. tile_rst_ni passes through
 ``cmg_sync`` (2 stages) on both edges and acts as a synchronous clear of the
 tile's front end, windows, IRQ registers and gate outputs. An asynchronous
 tile reset would corrupt the NEXT registers and network logic that keep
-running. ARG0 and ARG1 are reset by both, because software can read them
+running. The CHI port and the slice's AMO path are cleared in the same way
+by synchronized copies of chi_rst_ni and rst_ni, as described under port
+resets. ARG0 and ARG1 are reset by both, because software can read them
 and a launch can use them before any write. Data registers (RESULT, NEXT
 register lock words and wait counters) have no reset because nothing reads
 them before they are written.

@@ -209,7 +209,12 @@ module cmg_chi_port
   // the drain level comes from the AMO unit's reset domain
   realtime edge_time;
 
-  always @(posedge clk_i) edge_time <= $realtime;
+  initial begin
+    forever begin
+      @(posedge clk_i);
+      edge_time = $realtime;
+    end
+  end
 
   always @(amo_idle_i) begin
     if (joint_rst_ni && $realtime != edge_time) begin

@@ -526,7 +526,12 @@ module cmg_chi_port_tracker
   // inputs from the AMO unit's reset domain
   realtime edge_time;
 
-  always @(posedge clk_i) edge_time <= $realtime;
+  initial begin
+    forever begin
+      @(posedge clk_i);
+      edge_time = $realtime;
+    end
+  end
 
   always @(amo_ready_i or ans_valid_i or ans_i) begin
     if (rst_ni && $realtime != edge_time) begin

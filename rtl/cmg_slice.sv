@@ -166,28 +166,28 @@ module cmg_slice #(
   );
 
   // AMO unit and waiter
-  logic                                          wait_op_valid;
-  cmg_wait_op_t                                  wait_op;
-  logic                                          wait_room;
-  cmg_amo_req_t                                  amo_payload;
-  cmg_amo_pkg::cmg_amo_in_t                      mesh_amo;
-  logic                                          chi_amo_valid;
-  logic                                          chi_amo_ready;
-  cmg_chi_pkg::cmg_amo_in_t                      chi_amo;
-  logic                                          unit_valid;
-  logic                                          unit_ready;
-  cmg_amo_pkg::cmg_amo_in_t                      unit_in;
-  logic                                          chi_ans_valid;
-  cmg_amo_pkg::cmg_amo_chi_ans_t                 chi_ans;
-  logic                                          chi_amo_idle;
-  logic                                          chi_log_valid;
-  cmg_chi_pkg::cmg_chi_log_t                     chi_log;
-  logic                                          chi_err;
+  logic                          wait_op_valid;
+  cmg_wait_op_t                  wait_op;
+  logic                          wait_room;
+  cmg_amo_req_t                  amo_payload;
+  cmg_amo_pkg::cmg_amo_in_t      mesh_amo;
+  logic                          chi_amo_valid;
+  logic                          chi_amo_ready;
+  cmg_chi_pkg::cmg_amo_in_t      chi_amo;
+  logic                          unit_valid;
+  logic                          unit_ready;
+  cmg_amo_pkg::cmg_amo_in_t      unit_in;
+  logic                          chi_ans_valid;
+  cmg_amo_pkg::cmg_amo_chi_ans_t chi_ans;
+  logic                          chi_amo_idle;
+  logic                          chi_log_valid;
+  cmg_chi_pkg::cmg_chi_log_t     chi_log;
+  logic                          chi_err;
 
   // The AMO unit and its input arbiter face the CHI port, which keeps running through
   // rst_ni, so they are cleared synchronously by run_i and take the asynchronous reset
   // only while the port is in reset too.
-  logic joint_rst_n;
+  logic                          joint_rst_n;
 
   assign joint_rst_n = rst_ni || chi_rst_ni;
 

@@ -142,7 +142,8 @@ module cmg_slice_amo_arb (
   // inputs from the CHI port's reset domain
   realtime edge_time;
 
-  // an initial process, so that Verilator -Wall does not flag the blocking write as BLKSEQ
+  // A blocking write in a process of its own records the edge before any flop of that edge
+  // updates, so every change made by the edge matches it.
   initial begin
     forever begin
       @(posedge clk_i);

@@ -138,7 +138,18 @@ reset with every control output known, and the port (at 16 entries), the
 changed AMO unit, the new `cmg_slice_amo_arb` and the slice's event and
 error modules and the error log, whose records and events grew, meet every
 check in layout. `cmg_csr`, which gained the CHI counters, has not been laid
-out again (see the known issues). Release 1.2 is tagged `v1.2` at commit 669a8c0.
+out again. Release 1.2 is tagged `v1.2` at commit 669a8c0.
+
+Since release 1.2, each slice's CHI port and its AMO path clear no state
+between clock edges when one of their two resets is asserted alone. Each
+slice synchronizes both resets on both edges, the port, the AMO unit and `cmg_slice_amo_arb` are cleared
+synchronously from those levels and reset asynchronously only while both
+domains are in reset, the port's control pins are gated by chi_rst_ni so
+that they still fall at once, and the port's ready is a skid register in
+the arbiter. Simulation checks fail whenever a signal crosses the boundary
+between edges. Both builds were synthesized again, the three changed units
+and cmg_csr were laid out and meet every check, and the gate-level reset
+check passes (see below).
 
 ## Running
 
@@ -285,26 +296,26 @@ chip area of each job, RAM macros included.
 
 | module | cmg_small cells | area (um2) | slack | cmg_large cells | area (um2) | slack |
 |---|---|---|---|---|---|---|
-| top glue | 63,446 | 8,131.4 | +1,193.7 ps | 252,652 | 32,278.5 | +1,222.6 ps |
+| top glue | 65,390 | 8,374.3 | +1,233.8 ps | 260,173 | 33,231.2 | +1,244.0 ps |
 | cmg_tile_agent | 16 x 49,990 | 6,502.5 | +208.1 ps | 64 x 50,610 | 6,563.8 | +244.9 ps |
 | cmg_noc_router | 16 x 42,480 | 6,087.9 | +962.5 ps | 64 x 42,480 | 6,087.9 | +962.5 ps |
 | cmg_range_home | 2 x 290,004 | 36,961.9 | +388.4 ps | 8 x 290,001 | 36,961.8 | +388.4 ps |
 | cmg_waiter | 2 x 142,210 | 19,167.6 | +994.0 ps | 8 x 143,184 | 19,266.8 | +977.9 ps |
 | cmg_barrier | 2 x 21,240 | 3,220.1 | +685.0 ps | 8 x 49,283 | 8,405.1 | +541.9 ps |
-| cmg_amo_unit | 2 x 17,324 | 7,128.6 | +415.4 ps | 8 x 17,318 | 7,119.0 | +415.4 ps |
+| cmg_amo_unit | 2 x 17,499 | 7,120.0 | +438.2 ps | 8 x 17,342 | 7,114.5 | +442.9 ps |
 | cmg_qlock_home | 2 x 18,100 | 5,733.3 | +146.0 ps | 8 x 18,134 | 5,734.2 | +150.8 ps |
-| cmg_chi_port_top | 2 x 72,269 | 10,050.6 | +215.9 ps | 8 x 72,269 | 10,050.6 | +215.9 ps |
+| cmg_chi_port_top | 2 x 72,378 | 10,126.9 | +52.9 ps | 8 x 72,378 | 10,126.9 | +52.9 ps |
 | cmg_recovery_log | 10,329 | 1,499.0 | +953.8 ps | 25,767 | 3,818.0 | +744.0 ps |
 | cmg_csr | 12,694 | 1,654.2 | +389.4 ps | 46,296 | 6,012.0 | +391.1 ps |
-| whole build | 2,688,237 | 377,254.8 | +146.0 ps | 11,003,809 | 1,552,117.3 | +150.8 ps |
-| wall time | 12 min 29 s | | | 15 min 24 s | | |
+| whole build | 2,690,749 | 377,633.1 | +52.9 ps | 11,012,394 | 1,553,643.8 | +52.9 ps |
+| wall time | about 11 min | | | about 13 min | | |
 
-The worst path of both builds is in2out in cmg_qlock_home, from req_i
-to req_ready_o. The CHI port's worst path, the same in both builds, runs
-in2reg from chi_ans_i through the tracker's generation and entry match and
-the respond unit's data-queue push into the TXDAT queue slots (31 levels,
-1,175.1 ps after the 940 ps input budget). Both runs shared an 8-core
-machine with a layout and test builds, and no job took over 1.0 GB.
+The worst path of both builds is in the CHI port, the same in both, from
+chi_run_i to the slot flops of the response side's data queue (31 levels, 1,338.2 ps after the 940 ps input budget, which treats
+chi_run_i as an input from another unit although its synchronizer sits
+beside the port in `cmg_top`). The next is in2out in cmg_qlock_home, from
+req_i to req_ready_o. Both runs shared an 8-core machine with a layout, and
+every other unit gives the figures of release 1.2.
 
 Layouts by `make pnr`, read by `syn/orfs/pnr_report.py` (slack in ps). A
 unit passes with every net routed, no router DRC violation, no negative slack
@@ -315,7 +326,7 @@ no logic cell in its 2 um halo.
 |---|---|---|---|---|---|---|---|---|---|---|
 | cmg_noc_ni | whole | 1,418 | 115.6 | +75.7 | +24.5 | +271.2 | +5.7 | 0 | 0 | met |
 | cmg_noc_ni with a slice | whole, HasSlice=1 | 5,510 | 695.6 | +16.9 | +6.8 | +245.2 | +11.4 | 0 | 0 | met |
-| cmg_csr | whole | 11,242 | 1,498.6 | +123.1 | +4.0 | +294.2 | +7.7 | 0 | 0 | met |
+| cmg_csr | whole | 12,347 | 1,613.5 | +225.9 | +1.0 | +353.3 | +6.9 | 0 | 0 | met |
 | cmg_recovery_log | whole | 10,443 | 1,558.4 | +539.1 | +35.0 | +1,005.3 | +23.9 | 0 | 0 | met |
 | cmg_qlock_home | whole, 12 macros | 16,545 | 5,636.6 | +89.7 | +5.7 | +310.6 | +6.0 | 0 | 0 | met |
 | cmg_slice_dispatch | whole | 10,775 | 1,605.1 | +126.7 | +26.1 | +314.5 | +16.8 | 0 | 0 | met |
@@ -330,7 +341,7 @@ no logic cell in its 2 um halo.
 | cmg_amo_unit | whole, 18 macros | 15,951 | 7,055.7 | +339.0 | +8.5 | +405.5 | +10.6 | 0 | 0 | met |
 | cmg_waiter | whole, CmgCfgReduced | 25,053 | 3,488.9 | +812.9 | +16.8 | +1,139.0 | +14.5 | 0 | 0 | met |
 | cmg_range_home | whole, CmgCfgReduced | 36,161 | 5,000.3 | +353.4 | +20.1 | +928.6 | +14.6 | 0 | 0 | met |
-| cmg_chi_port_top | whole, CmgCfgReduced (16 tracker entries) | 42,726 | 5,770.5 | +43.0 | +14.6 | +742.3 | +12.2 | 0 | 0 | met |
+| cmg_chi_port_top | whole, CmgCfgReduced (16 tracker entries) | 43,001 | 5,850.6 | +66.9 | +9.8 | +356.7 | +12.0 | 0 | 0 | met |
 
 `make pnr` lists every unit and how it goes. Most go whole at the small
 preset, the barrier, the router and the tile agent among them. The tile agent
@@ -346,7 +357,7 @@ dispatch queues and event register are modules of their own, so cmg_slice
 holds only instances.
 
 The rows of cmg_qlock_home, cmg_tile_agent, cmg_noc_router, both cmg_noc_ni
-rows, cmg_csr, cmg_slice_dispatch, cmg_slice_local and cmg_slice_merge come
+rows, cmg_slice_dispatch, cmg_slice_local and cmg_slice_merge come
 from runs on release 1.1's RTL, one after the other with 8 threads
 (`NUM_CORES=8`). cmg_slice_local and cmg_slice_merge gave the same figures
 as in release 1.0. The router, whose forward buffers grew with the 24-bit payload, took 37
@@ -358,27 +369,26 @@ of the tile agent from tile_clear_i through the launch into the NEXT
 registers, as in synthesis.
 
 The cmg_chi_port_top row (link and port together) comes from `make pnr
-PNR_UNIT=cmg_chi_port_top` on this tree's port RTL with 6 threads, at
-`CmgCfgReduced`, whose `chi_entries` of 16 halve the tracker. The port at its
-full 32 entries (78,722 cells) was laid out once before and missed by one
-input-to-output path (-101.6 ps, chi_ans_i through the tracker to the error
-record output), with a detailed route of 24.3 GB that needed swap, past the
-machine's 24 GB. The error record is now registered inside the port, and
-the second attempt is this reduced layout. Its worst setup path runs from
-chi_ans_i into the response side's data queue (+43.0 ps at the slow corner),
-and its detailed route peaked at 14.8 GB. Its run was stopped once by the
-memory of other jobs and resumed from global route, and took about 2 hours
-40 minutes in all on a loaded machine. `make synth` times the port at its
-full size (the synthesis table above).
+PNR_UNIT=cmg_chi_port_top` with 8 threads on the RTL in which the port is
+cleared synchronously by chi_run (commit 42f0abe, whose synthesized RTL is
+this tree's), at `CmgCfgReduced`, whose `chi_entries` of 16 halve the
+tracker. It took 44 minutes, its detailed route 25 minutes at 15.2 GB, and
+its worst setup path runs from chi_ans_i into the response side's data queue
+(+66.9 ps at the slow corner). The port at its full 32 entries (78,722
+cells) was laid out once, before the error record was registered inside the
+port, and missed by one input-to-output path (-101.6 ps, chi_ans_i through
+the tracker to the error record output), with a detailed route of 24.3 GB
+that needed swap, past the machine's 24 GB. `make synth` times the port at
+its full size (the synthesis table above).
 
 The rows of cmg_slice_events, cmg_slice_errors and cmg_recovery_log come
-from `make pnr PNR_UNIT="cmg_slice_events cmg_slice_errors cmg_recovery_log
-cmg_csr"` on this tree's RTL, whose package gives the event register the
-two CHI bits and the error records the three CHI codes. cmg_csr, which
-gained the CHI_OP and CHI_ERR counters, was in the same run, and its layout
-was stopped in detailed route to keep the machine idle for the CI
-rehearsal, so its row is still release 1.1's and its CHI counters have not
-been laid out.
+from `make pnr PNR_UNIT="cmg_slice_events cmg_slice_errors cmg_recovery_log"`
+on release 1.2's RTL, whose package gives the event register the two CHI
+bits and the error records the three CHI codes. The cmg_csr row, with the
+CHI_OP and CHI_ERR counters, comes from `make pnr PNR_UNIT=cmg_csr` with 6
+threads on release 1.2's RTL, which this tree does not change for cmg_csr.
+It took 10 minutes, its detailed route 6 minutes at 5.4 GB, and its worst
+setup path runs in2out from rst_ni to the APB response.
 
 The cmg_slice_amo_arb row comes from `make pnr PNR_UNIT=cmg_slice_amo_arb`
 on this tree's RTL, at 20% utilization because its 553 pins do not fit the
@@ -458,8 +468,8 @@ highest bits, and the bench now follows that order.
 `make gate GATE_MODE=units` takes each unit's netlist from X through reset,
 and on the netlists of this tree's `make synth SYNTH_TOP=cmg_small` run every
 control output of all ten units, the CHI port's included, is known
-afterwards (1 min 49 s). The port's netlist goes through rst_ni with
-chi_rst_ni, and then a partner brings both links up and must receive a
+afterwards (1 min 44 s). The port's netlist goes through rst_ni with
+chi_rst_ni and chi_run_i, the AMO unit's with run_i, and then a partner brings both links up and must receive a
 credit on RXREQ and RXDAT. Its control outputs are every LCRDV, FLITPEND and
 FLITV, the link and SACTIVE outputs, the AMO request valid, the error
 record's valid and the error strobe. The flit payloads, the AMO request and
@@ -485,8 +495,8 @@ failing CI.
 | model_read_racing_writes | model weakness | with two writes to one window open at once, the reference model ends the race of an ARG0, ARG1 or STATUS read at the first B, so a read between the two B responses that shows the older value fails. No test presents such writes. Found by reading the model |
 | interrupt status bit 1 | behaviour to note | the error bit is set in every cycle the error log is non-empty, so writing 1 clears it only once the log is empty |
 | qlock_home proof | bounded | the proof of both modes does not close by k-induction, so make formal checks it to 11 steps from reset (bitwuzla). The counterexamples to induction that remain are about queue order, a writer placed against closures whose ACTIVE(k, W) the home has not yet taken, and closing them needs ranks for groups and closing writers in the harness. Two of the eight cover points (an ACTIVE(open) with group size 0, and two closures pending at once) are first reached at steps 13 and 15, beyond the proof's depth, and their cover run (`dv/formal/qlock/qlock_cover_deep.sby`, 652 s) is not in make formal. The other six are in make formal as qlock_home_cover |
-| CHI_ERR across chi_rst_ni | behaviour to note | when a Comp and a CompData both complete with an error in one cycle, the second error strobe leaves one cycle later from a backlog count, and chi_rst_ni in that cycle clears the backlog, so CHI_ERR counts one request fewer. The interface specification allows it. Found by reading the RTL |
-| cmg_csr layout on this tree | not run to the end | the layout of cmg_csr with the CHI_OP and CHI_ERR counters was started with the other units whose RTL the CHI port changed and stopped in detailed route to keep the machine idle for the CI rehearsal. Its layout row is release 1.1's. Both builds' synthesis times it at full size with positive slack (+389.4 ps small, +391.1 ps large) |
+| CHI_ERR across chi_rst_ni | behaviour to note | when a Comp and a CompData both complete with an error in one cycle, the second error strobe leaves one cycle later from a backlog count, and the port's clearing after chi_rst_ni in that cycle empties the backlog, so CHI_ERR counts one request fewer. The interface specification allows it. Found by reading the RTL |
+| short reset pulses | behaviour to note | rst_ni and chi_rst_ni must stay low across three rising edges, as the interface specification requires. A shorter pulse reaches the asynchronously reset logic but can be missed by the two-stage synchronizers that clear the CHI port, the AMO unit and its arbiter. No test drives such a pulse |
 | csr mutant row | not drawn | the lines of cmg_csr changed for the two counters are case items and strobe assignments that no operator of the draw list alters, so the planned csr row has no line |
 | random streams of the split bench | behaviour to note | since each group of top-level tests runs in a process of its own, 17 random tests draw a different stream from the same seed than before (among them top_random_locks, top_fairness_small, top_range_c_lock, the rw random and fairness tests and top_murphi_chi_no_drain_wait). Their checks and seeds are unchanged and they pass, and the cause of the changed order of draws has not been found. The changed stream hid the reader-writer random threads' tile-reset race for seed 504 before the threads were fixed |
 | M50 | killed by an assertion | the slice's fault that always gives the AMO unit to the CHI port is killed in make mutants by the arbiter's own assertion in top_chi_chi_rst. top_chi_throughput also fails on it by its rate check (tile AMOs at 0.000 per cycle), which was seen once outside make mutants |
@@ -550,6 +560,10 @@ Weaknesses found by reading or by the benches, not yet covered:
   order is certain. Elsewhere it checks a writer alone, one reader group at a
   time and poison. It has no check that a gated window is woken at its
   grant, so a lost wake shows only as the test's cycle watchdog.
+- The checks that no signal crosses the CHI port's reset boundary between
+  clock edges run in zero-delay simulation, so they cover the crossings
+  and cycles that the tests reach. No static reset-domain-crossing tool was
+  run on either build.
 - The port's gate-level reset check sends no request, so a flop that matters
   only with a tracker entry in use is not reached, and it takes rst_ni and
   chi_rst_ni together, never one alone. It is zero-delay without SDF.

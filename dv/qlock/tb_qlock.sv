@@ -41,6 +41,19 @@ module tb_qlock #(
   logic             err_ready;
   cmg_err_rec_t     err_rec;
 
+  // both of the slice's resets follow rst_n, synchronized on both edges as in cmg_top
+  logic run;
+
+  cmg_sync #(
+      .Stages    (2),
+      .ResetValue(1'b0)
+  ) u_run_sync (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .d_i   (1'b1),
+      .q_o   (run)
+  );
+
   cmg_slice #(
       .Cfg       (Cfg),
       .req_flit_t(cmg_req_flit_t),
@@ -49,6 +62,7 @@ module tb_qlock #(
   ) u_dut (
       .clk_i                (clk),
       .rst_ni               (rst_n),
+      .run_i                (run),
       .slice_id_i           (SliceIdW'(0)),
       .node_i               (SliceNode),
       .csr_cfg_i            ('0),
@@ -67,7 +81,8 @@ module tb_qlock #(
       .err_ready_i          (err_ready),
       .err_o                (err_rec),
       // the CHI port stays with its links stopped
-      .chi_rst_ni           (rst_n),
+      .chi_rst_ni           (rst_n && run),
+      .chi_run_i            (run),
       .chi_node_id_i        ('0),
       .chi_rxreq_flitpend_i (1'b0),
       .chi_rxreq_flitv_i    (1'b0),

@@ -334,11 +334,11 @@ no logic cell in its 2 um halo.
 | cmg_slice_errors | whole | 1,805 | 257.1 | +253.8 | +22.1 | +370.2 | +18.9 | 0 | 0 | met |
 | cmg_slice_local | whole | 357 | 41.4 | +313.5 | +16.4 | +399.8 | +18.9 | 0 | 0 | met |
 | cmg_slice_merge | whole | 35 | 3.7 | +275.5 | +6.8 | +379.9 | +11.2 | 0 | 0 | met |
-| cmg_slice_amo_arb | whole, 20% utilization | 982 | 81.3 | +91.5 | +14.5 | +258.4 | +14.3 | 0 | 0 | met |
+| cmg_slice_amo_arb | whole, 20% utilization | 1,945 | 220.5 | +122.8 | +1.9 | +287.5 | +8.0 | 0 | 0 | met |
 | cmg_noc_router | whole | 41,711 | 6,173.9 | +504.8 | +25.4 | +1,027.4 | +17.0 | 0 | 0 | met |
 | cmg_barrier | whole, 2 macros | 19,584 | 2,997.2 | +170.8 | +10.5 | +827.6 | +6.9 | 0 | 0 | met |
 | cmg_tile_agent | whole | 52,927 | 6,785.4 | +10.9 | +13.4 | +302.8 | +16.3 | 0 | 0 | met |
-| cmg_amo_unit | whole, 18 macros | 15,951 | 7,055.7 | +339.0 | +8.5 | +405.5 | +10.6 | 0 | 0 | met |
+| cmg_amo_unit | whole, 18 macros | 15,924 | 7,046.0 | +341.4 | +7.2 | +409.0 | +9.8 | 0 | 0 | met |
 | cmg_waiter | whole, CmgCfgReduced | 25,053 | 3,488.9 | +812.9 | +16.8 | +1,139.0 | +14.5 | 0 | 0 | met |
 | cmg_range_home | whole, CmgCfgReduced | 36,161 | 5,000.3 | +353.4 | +20.1 | +928.6 | +14.6 | 0 | 0 | met |
 | cmg_chi_port_top | whole, CmgCfgReduced (16 tracker entries) | 43,001 | 5,850.6 | +66.9 | +9.8 | +356.7 | +12.0 | 0 | 0 | met |
@@ -390,19 +390,16 @@ threads on release 1.2's RTL, which this tree does not change for cmg_csr.
 It took 10 minutes, its detailed route 6 minutes at 5.4 GB, and its worst
 setup path runs in2out from rst_ni to the APB response.
 
-The cmg_slice_amo_arb row comes from `make pnr PNR_UNIT=cmg_slice_amo_arb`
-on this tree's RTL, at 20% utilization because its 553 pins do not fit the
-perimeter of a die at the default 40%. It took 2 minutes, and its worst
-setup path runs in2out from chi_valid_i through the pick to the AMO unit's
-request (unit_o), which has the whole period less both port budgets.
-
-The cmg_amo_unit row comes from `make pnr PNR_UNIT=cmg_amo_unit` with the
-default 3 threads on this tree's RTL, which has every CHI change of the AMO
-unit (the 181-bit request struct, the masked store, the Endian reversal, the
-CHI answer output, the CHI operation event and the ChiEccCorrected and
-ChiEccFatal log codes). It took 54 minutes on a machine shared with test
-builds, its detailed route 41 minutes at 8.3 GB, and its worst setup path
-runs from wait_room_i to req_ready_o, as in release 1.0.
+The cmg_amo_unit and cmg_slice_amo_arb rows come from `make
+pnr PNR_UNIT="cmg_amo_unit cmg_slice_amo_arb"` with 8 threads on this tree's
+RTL, in which both are cleared synchronously by run and the arbiter holds
+the port's skid register. The AMO unit took 16 minutes, its detailed route
+10 minutes at 9.9 GB, and its worst setup path runs from wait_room_i to
+req_ready_o, as in every earlier layout. The arbiter is laid out at 20%
+utilization because its 553 pins do not fit the perimeter of a die at the
+default 40%. It took 2 minutes, and its worst setup path runs in2out from
+chi_valid_i through the pick to the AMO unit's request (unit_o), which has
+the whole period less both port budgets.
 
 The rows of cmg_range_home, cmg_waiter and cmg_barrier come from release
 1.0's runs. Their source files did not
@@ -427,9 +424,13 @@ box.
 
 `make sta` links the netlists of a `make synth` run and times the paths that
 cross a unit's ports whole, which no job of `make synth` does. `make sta
-SYNTH_TOP=cmg_small` timed the whole small build on the netlists of the
-`make synth` run above, in 15 min 58 s and 7,686 MB on the shared machine,
-and no path fails. The reset synchronizer's output gate drives all 92,917
+SYNTH_TOP=cmg_small` timed the whole small build on the netlists of release
+1.1's `make synth` run, in 15 min 58 s and 7,686 MB on the shared machine,
+and no path fails. On this tree's netlists it stopped at its memory limit
+of 8,000,000 KB (`STA_MEMORY_KB`) after 3 min 29 s, with 7,781 MB in use,
+so the crossing figures below are release 1.1's and the paths across the
+CHI port's new boundary (the skid register's ready, the synchronized reset
+levels) have not been timed whole. The reset synchronizer's output gate drives all 92,917
 reset pins with no buffers before layout, so its arcs are cut, as the unit
 jobs treat that reset as an ideal port. Every path out of cmg_barrier,
 including the tag of a barrier answer through the slice's merge, has at
@@ -496,6 +497,7 @@ failing CI.
 | interrupt status bit 1 | behaviour to note | the error bit is set in every cycle the error log is non-empty, so writing 1 clears it only once the log is empty |
 | qlock_home proof | bounded | the proof of both modes does not close by k-induction, so make formal checks it to 11 steps from reset (bitwuzla). The counterexamples to induction that remain are about queue order, a writer placed against closures whose ACTIVE(k, W) the home has not yet taken, and closing them needs ranks for groups and closing writers in the harness. Two of the eight cover points (an ACTIVE(open) with group size 0, and two closures pending at once) are first reached at steps 13 and 15, beyond the proof's depth, and their cover run (`dv/formal/qlock/qlock_cover_deep.sby`, 652 s) is not in make formal. The other six are in make formal as qlock_home_cover |
 | CHI_ERR across chi_rst_ni | behaviour to note | when a Comp and a CompData both complete with an error in one cycle, the second error strobe leaves one cycle later from a backlog count, and the port's clearing after chi_rst_ni in that cycle empties the backlog, so CHI_ERR counts one request fewer. The interface specification allows it. Found by reading the RTL |
+| make sta on this tree | not run to the end | the whole-build crossing timing of cmg_small stopped at its 8 GB memory limit on this tree's netlists, and the figures given are release 1.1's. Every unit job of make synth and every unit layout has positive slack with the SDC's port budgets |
 | short reset pulses | behaviour to note | rst_ni and chi_rst_ni must stay low across three rising edges, as the interface specification requires. A shorter pulse reaches the asynchronously reset logic but can be missed by the two-stage synchronizers that clear the CHI port, the AMO unit and its arbiter. No test drives such a pulse |
 | csr mutant row | not drawn | the lines of cmg_csr changed for the two counters are case items and strobe assignments that no operator of the draw list alters, so the planned csr row has no line |
 | random streams of the split bench | behaviour to note | since each group of top-level tests runs in a process of its own, 17 random tests draw a different stream from the same seed than before (among them top_random_locks, top_fairness_small, top_range_c_lock, the rw random and fairness tests and top_murphi_chi_no_drain_wait). Their checks and seeds are unchanged and they pass, and the cause of the changed order of draws has not been found. The changed stream hid the reader-writer random threads' tile-reset race for seed 504 before the threads were fixed |

@@ -237,14 +237,14 @@ limits are the interface specification's.
 | Murphi model of the CHI port and its partner (2 or 3 requests, a tile operation, link deactivation, rst_ni and chi_rst_ni) | no violation | 2,920,303, 4,661,004 and 3,970,877 states in three configurations, no violation, and each of 6 planted faults fails within 19 steps | make model |
 | Murphi home pipeline model, both modes | no violation | 945,655 states, no violation, and each of 13 planted bypass and decision faults fails within 10 cycles | make model |
 | formal proofs | ordering, exclusive ownership, nothing lost or duplicated, a bounded proof with its depth | 17 runs pass, 9 proofs by k-induction (router credit loop, buffer order, arbiter, switch, barrier releases, AMO serial order, the waiter's answers and wake order with a 4-entry table, and the CHI link layer's credits and flits), the queue-lock home in both modes bounded at 11 steps, the range home's three properties bounded at 16, 14 and 15 cycles, and 4 cover runs. They took 431 s of CPU in all in the CI run below, the longest 133 s | make formal |
-| RTL line and branch coverage | 90% and 90% | 99.3% of lines (3,772 of 3,798 line points) and 98.9% of branches (1,416 of 1,432) over the suite with no exclusion, and every cover point hit. top_large is built without coverage, and top_mixed_rst, a listed known issue, leaves no coverage file | make coverage |
+| RTL line and branch coverage | 90% and 90% | 99.2% of lines (3,901 of 3,931 line points) and 98.9% of branches (1,470 of 1,487) over the suite with no exclusion, and every cover point hit. top_large is built without coverage, and top_mixed_rst, a listed known issue, leaves no coverage file | make coverage |
 | CHI, RXREQ flit to DBIDResp or ReadReceipt, zero load | at most 3 cycles | 3 cycles for every atomic, WriteNoSnpPtl and ordered ReadNoSnp on every slice of both builds | top_chi_latency, top_chi_latency_large |
 | CHI, data flit (or ReadNoSnp request) to CompData or Comp, zero load | at most 12 cycles | 8 cycles for every atomic, WriteNoSnpPtl and ReadNoSnp, 4 for CleanShared, on every slice of both builds | top_chi_latency, top_chi_latency_large |
 | CHI throughput at one port, partner turnaround 4 cycles, credit-count assertion on | 1 per cycle per slice on distinct words for requests that return data, 1 per 2 cycles for writes and AtomicStore, 1 per 2 cycles on one word | 199 in 199 cycles (1.000), 99 in 189 (0.524) and 99 in 198 (0.500), with both slices' ports driven | top_chi_throughput |
 | CHI and tile AMOs driving one slice together | each source at least half of each rate | tile AMOs and CHI 0.499 and 0.499 per cycle with CHI requests that return data, 0.499 and 0.499 with CHI writes, 0.250 and 0.249 on one word, over a 503-cycle window on slice 0 | top_chi_throughput |
 | tile AMOs with the CHI port idle | the AMO row above | 1.000 per cycle on distinct words and 0.501 on one word | top_chi_throughput |
-| planted faults | 30 drawn across the units, then rows drawn from the lines each feature changed, survivors proved or at most two waived | 47 rows: 43 killed, 3 proved equivalent (M18 and M12 by eqy, M07 by a SymbiYosys miter from reset) and 1 waived (M29). Rows M31 to M39 were drawn from the lines changed for shared and exclusive locks, M40 to M42 from the CHI link layer, M43 to M46 from the CHI port, M47 and M48 from the AMO unit's CHI log codes and the port's error backlog, and M49 and M50 from the slice's AMO input arbiter and CHI operation count (cmg_slice_amo_arb), all killed. M14 to M16 left the table with their lines. 808 s of CPU in the CI run below | make mutants, dv/csr/m18_eqy.sh, dv/formal/mutants/m07_equiv.sh, dv/formal/mutants/m12_eqy.sh |
-| CI run, `.ci/run` on a clean clone with an empty HOME | at most 6,000 s (100 minutes) of CPU, so that a 2-core machine at half the speed ends inside the 120-minute limit | not met after two attempts. Best figure 6,342 s of CPU (2,397 s wall, 8 cores) on the tree before the last test change: builds 3,719 s, tests 799 s, mutants 745 s, formal 471 s, elab 366 s, lint 239 s. That run had one failing test, top_mixed_rst, listed as a known issue after it. The run on this tree passed every step, 423 tests passed, 0 failed and 1 known issue, 17 proofs, coverage and 43 mutants killed with the others proved or waived, in 2,558 s wall and 7,292 s of CPU (builds 4,171 s with top_large 1,821 s and top_small 809 s, tests 942 s, mutants 808 s, formal 637 s, elab 428 s, lint 302 s). A second, stopped .ci/run shared the machine during its builds. CPU time varies by machine by up to two times: before the CHI port was in the builds the suite of that time took 6,498 s on one machine and 14,204 s (2,604 s wall) on another of the same kind, and the first tree with the port took 9,603 s | .ci/run |
+| planted faults | 30 drawn across the units, then rows drawn from the lines each feature changed, survivors proved or at most two waived | 47 rows: 43 killed, 3 proved equivalent (M18 and M12 by eqy, M07 by a SymbiYosys miter from reset) and 1 waived (M29). Rows M31 to M39 were drawn from the lines changed for shared and exclusive locks, M40 to M42 from the CHI link layer, M43 to M46 from the CHI port, M47 and M48 from the AMO unit's CHI log codes and the port's error backlog, and M49 and M50 from the slice's AMO input arbiter and CHI operation count (cmg_slice_amo_arb), all killed. M14 to M16 left the table with their lines. Since the synchronous clears, M45 names the clear branch of the tracker's credit flop, because the asynchronous reset value beside it is overwritten by the clear before any check, and M50's line reads the arbiter's pending CHI source (the port's request or the skid register) with the same fault. 1,665 s of CPU in the CI run below (M49 and M50 each rebuild a copy of top_small, 916 s and 121 s) | make mutants, dv/csr/m18_eqy.sh, dv/formal/mutants/m07_equiv.sh, dv/formal/mutants/m12_eqy.sh |
+| CI run, `.ci/run` on a clean clone with an empty HOME | at most 6,000 s (100 minutes) of CPU, so that a 2-core machine at half the speed ends inside the 120-minute limit | not met. Best figure 6,342 s of CPU (2,397 s wall, 8 cores) on an earlier tree. The run on this tree passed every step, 429 tests passed, 0 failed and 1 known issue, 17 proofs, coverage, and 43 mutants killed with the others proved or waived, in 2,663 s wall and 7,975 s of CPU on 8 cores (builds 3,978 s, mutants 1,665 s, tests 997 s, formal 646 s, elab 380 s, lint 305 s). The mutant step doubled because the rows on the arbiter and the port rebuild their copies. CPU time varies by machine by up to two times: an earlier suite took 6,498 s on one machine and 14,204 s on another of the same kind | .ci/run |
 
 Shared and exclusive queue locks changed cmg_qlock_home (a 96-bit way, so 12
 macros instead of 8, and a decide stage of its own), the tile agent's NEXT

@@ -925,8 +925,9 @@ wait_ack_i, wake_o and the tile's AXI port, under these rules:
    AXI transfer of the tile is open, no enabled interrupt is pending, wake is
    low and wait_ack is low. No other transfer is open when no AWVALID, WVALID
    or ARVALID is high at the port, no write awaits its B and no read beat
-   other than the held one is outstanding. It rises in the cycle after these
-   conditions hold.
+   other than the held one is outstanding. A WAIT read counts as held from
+   the second cycle after its AR handshake. wait_req rises in the cycle after
+   these conditions hold.
 2. The controller raises wait_ack while it sees wait_req high. It stops the
    core clock at least one cycle after raising wait_ack, and only if
    wait_req is still high and wake is low at that time.
